@@ -151,6 +151,19 @@ package gi_pkg;
     logic [HistoryDepth-1:0][$bits(gi_ts_t)-1:0] phc;
   } gi_time_hist_t;
 
+  // Header walk result, shared by ingress and egress
+  typedef struct packed {
+    logic done;
+    logic ptp;
+    logic udp;
+    logic event_port;
+    logic [1:0] vlan_tags;
+    logic [7:0] ptp_offset;
+    logic [7:0] udp_csum_offset;
+    logic ip_error;
+    logic truncated;
+  } gi_hdr_info_t;
+
   // In-band ingress record, valid with the last beat toward the fabric
   typedef struct packed {
     gi_class_e cls;
