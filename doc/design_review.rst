@@ -1,0 +1,133 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan, and it was read
+again later for the cases in the second table. Each row gives the failing case, its severity, the fix, and the test or
+run that covers it. A row marked pending is covered by a part of the engine that is not built yet. The test names are
+those of ``dv/tests``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - A two-step Sync and its Follow_Up leave one port back to back. The Follow_Up's second pass through the
+       correction pipeline ends after its correctionField has passed the rewriter.
+     - high
+     - The Follow_Up waits for the residence write and reads its slot before launch, and a local adder in the egress
+       path forms its correction. No pipeline pass follows launch.
+     - pending (tracker): Sync and Follow_Up back to back on every port under full correction load
+   * - DR2
+     - The ready latency left out the stamp cycle, the return cycle and the rewriter stages before the write, so
+       one-step results missed beat 2.
+     - high
+     - RL is derived from the pipeline depths in the package, and an assertion in the rewriter checks that every
+       result arrives before its correctionField beat.
+     - ``top/test_line_rate``: untagged one-step Syncs launched on all 8 ports in one cycle, assertions on
+   * - DR3
+     - Past the first hop the neighbour rate ratio is not the grandmaster ratio, so residences scaled by it are wrong by
+       the bridge's own offset.
+     - high
+     - rr is the grandmaster-to-local ratio of each domain, from a register or measured by the servo.
+     - register rr: ``top/test_one_step`` with rr away from 1; measured rr: pending (servo)
+   * - DR4
+     - Two bridges of this die on one link never measure neighborRateRatio, because the responder is one-step only.
+     - high
+     - A per-port two-step responder mode with Pdelay_Resp_Follow_Up.
+     - pending (peer delay)
+   * - DR5
+     - The servo used ``x = offset``, so a slave ahead of its master was sped up and the loop diverged.
+     - high
+     - ``x = -offset`` is stated in the specification, and the output is added to the increment.
+     - pending (servo)
+   * - DR6
+     - A duplicate Sync key superseded the live entry, and the first Sync's Follow_Up carried the second Sync's
+       residence.
+     - high
+     - A Sync whose key is live gets no entry and marks the live entry so later lookups miss.
+     - pending (tracker)
+   * - DR7
+     - A hashed signature collision evicted a live entry.
+     - medium
+     - The signature holds kind, domain, port and sequenceId exactly plus an 8-bit hash, and a colliding Sync is
+       refused, never evicting.
+     - pending (tracker)
+   * - DR8
+     - After a reset of the engine alone, a separate metadata channel lost its order against the data, and stale
+       handles aliased new entries.
+     - high
+     - The ingress record travels in band with the last beat, ``engine_ready`` tells the fabric and MACs, and the
+       egress path resynchronizes on the first beat with metadata.
+     - ``top/test_reset``: reset in mid-traffic, then a frame and an APB access in the first cycle after release
+   * - DR9
+     - A PHC step during open peer-delay exchanges and servo pairs gave wrong link delays and a second step.
+     - high
+     - Exchanges, pairs and windows that straddle a step are discarded. Residences no longer see steps at all, because
+       they are measured on the free-running time.
+     - residence part: ``top/test_time`` (step inside a residence); peer delay and servo: pending
+   * - DR10
+     - A domain table rewrite between a Sync and its Follow_Up let a Follow_Up match another domain's Sync.
+     - medium
+     - The tracker key holds domainNumber, and Follow_Up lookups ignore the domain table.
+     - pending (tracker)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR1
+     - Residences were timed on the servo-steered clock but scaled by a ratio measured before the steering, so every
+       frequency change of the servo disturbed the time forwarded for a whole window.
+     - high
+     - Residences, peer-delay intervals and both rate ratios are measured on a free-running time base at the nominal
+       increment. The steered PHC keeps the time of day and the servo offset.
+     - ``top/test_time``: a frequency change and a step of the PHC inside a residence leave the correction unchanged
+   * - SR2
+     - Slots were granted before the MAC knew where the previous frame's gap and preamble would fall, so a short frame
+       could be placed in a slot whose promised crossing time the wire could not meet.
+     - high
+     - The egress path keeps its own account of the wire (bytes, gap and preamble at 25 Gb/s, rounded toward a later
+       start) and places a start of frame only where the promised crossing time is free.
+     - ``top/test_line_rate``: back-to-back short frames with the MAC model checking every start against the wire rule
+   * - SR3
+     - A pause of the fabric in mid-frame would reach the MAC as an underrun after the stamp was promised.
+     - high
+     - The fabric must present a beat in every cycle with ``fab_tx_tready`` high within a frame. An assertion checks
+       it at the port, and a violation is counted and poisons the frame.
+     - the assertion runs in every top-level test; the count and poison path has no directed test (known issue)
+   * - SR4
+     - The two-step peer-delay equation left out the correctionFields, so a responder that sends zero timestamps gave
+       a wrong link delay, and sub-nanosecond parts of t2 and t3 were lost.
+     - high
+     - Both correctionFields enter the delay equation, the engine's responder carries the fractions in them, and zero
+       timestamps skip the neighborRateRatio update.
+     - pending (peer delay), rule in the specification
+   * - SR5
+     - A change of grandmaster inside a rate window, or two masters at once, corrupted the measured rate ratio and the
+       servo's pairs.
+     - high
+     - Pairs match on sequenceId and sourcePortIdentity, and the rate window restarts when the master changes while
+       the last valid ratio stays in use.
+     - pending (servo), rule in the specification
+   * - SR6
+     - Asymmetry calibration shifted the peer-delay stamps too, so half of it was cancelled.
+     - medium
+     - The asymmetry enters the stamps for residences and the servo offset only. The event record carries a
+       free-running stamp without it for peer delay.
+     - residence part: ``top/test_one_step`` with asymmetry set; peer-delay part: pending (peer delay)
