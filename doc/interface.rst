@@ -391,8 +391,8 @@ plus ``PHC_STEP_NS`` nanoseconds (below 10^9). The step enters ``Lead(w + 2)``, 
 with PSLVERR.
 
 ``pps_out`` rises in the first cycle whose published seconds differ from those of the cycle before, and stays high for
-``PPS_WIDTH`` cycles (at least one). A new rise while it is high restarts the count. ``INT_STATUS.pps`` is set in the
-cycle ``pps_out`` rises.
+``PPS_WIDTH`` cycles (at least one). A new rise while it is high restarts the count. ``INT_STATUS.pps`` reads 1 from the
+cycle after ``pps_out`` rises.
 
 Each capture input passes through a two-stage synchronizer. Its rising edge is stamped with the published time (and
 epoch) of the cycle during which the input rose, that is, the cycle that ends at the first clock edge that samples it
@@ -409,7 +409,7 @@ Registers are 32 bits wide at byte addresses. APB accesses complete in one acces
 the engine is out of reset. Read data is the value held at the start of the access cycle, and a written value is in
 force from the next cycle. ``PPROT`` is ignored.
 
-An access to an unmapped address, a write to a read-only register other than a counter, and a write with ``PSTRB`` other
+An access to an unmapped address (including an address that is not a multiple of 4), a write to a read-only register other than a counter, and a write with ``PSTRB`` other
 than ``0xF`` are answered with PSLVERR and change nothing. Reads of unmapped addresses return 0.
 
 .. list-table::

@@ -1,0 +1,106 @@
+/* Giessen-PTP time engine registers */
+
+#ifndef GI_REGS_H
+#define GI_REGS_H
+
+/* Sizes */
+#define GI_NUM_PORTS    8u
+#define GI_NUM_DOMAINS  4u
+#define GI_NUM_COUNTERS 17u
+
+/* Identification */
+#define GI_REG_ID                0x000u
+#define GI_ID_VALUE              0x47505450u
+
+#define GI_REG_PARAMS            0x004u
+#define GI_PARAMS_PORTS_SHIFT    0u
+#define GI_PARAMS_PORTS_MASK     0x000000FFu
+#define GI_PARAMS_DOMAINS_SHIFT  8u
+#define GI_PARAMS_DOMAINS_MASK   0x00000F00u
+#define GI_PARAMS_RL_SHIFT       16u
+#define GI_PARAMS_RL_MASK        0x00FF0000u
+
+/* PHC time snapshot, taken by a read of GI_REG_PHC_TIME_SEC_LO */
+#define GI_REG_PHC_TIME_SEC_LO   0x010u
+#define GI_REG_PHC_TIME_SEC_HI   0x014u
+#define GI_REG_PHC_TIME_NS       0x018u
+#define GI_REG_PHC_TIME_FRAC     0x01Cu
+#define GI_REG_FRT_LO            0x020u
+#define GI_REG_FRT_HI            0x024u
+
+/* Layout of the SEC_HI and NS words, shared by the snapshot and the captures */
+#define GI_SEC_HI_SHIFT          0u
+#define GI_SEC_HI_MASK           0x0000FFFFu
+#define GI_EPOCH_SHIFT           24u
+#define GI_EPOCH_MASK            0x03000000u
+#define GI_NS_MASK               0x3FFFFFFFu
+
+/* PHC control, words in 2^-32 ns per cycle */
+#define GI_REG_PHC_FREQ          0x030u
+#define GI_REG_PHC_SLEW_WORD     0x034u
+#define GI_REG_PHC_SLEW_CYCLES   0x038u
+#define GI_REG_PHC_STEP_SEC_LO   0x040u
+#define GI_REG_PHC_STEP_SEC_HI   0x044u
+#define GI_REG_PHC_STEP_NS       0x048u
+#define GI_REG_PHC_CMD           0x04Cu
+#define GI_PHC_CMD_STEP          0x00000001u
+#define GI_PHC_STEP_NS_MAX       999999999u
+
+#define GI_REG_PPS_WIDTH         0x050u
+
+/* Captures, n = 0 or 1 */
+#define GI_REG_CAP_SEC_LO(n)     (0x060u + 0x10u * (n))
+#define GI_REG_CAP_SEC_HI(n)     (0x064u + 0x10u * (n))
+#define GI_REG_CAP_NS(n)         (0x068u + 0x10u * (n))
+#define GI_REG_CAP_FRAC(n)       (0x06Cu + 0x10u * (n))
+#define GI_CAP_FRAC_MASK         0x0000FFFFu
+
+/* Interrupts, status is write-one-to-clear */
+#define GI_REG_INT_STATUS        0x080u
+#define GI_REG_INT_ENABLE        0x084u
+#define GI_INT_PPS               0x00000001u
+#define GI_INT_CAP(n)            (0x00000002u << (n))
+#define GI_INT_MASK              0x00000007u
+
+/* Domain table, d = 0 to 3 */
+#define GI_REG_DOMAIN_CFG(d)     (0x100u + 0x10u * (d))
+#define GI_REG_DOMAIN_RR_LO(d)   (0x104u + 0x10u * (d))
+#define GI_REG_DOMAIN_RR_HI(d)   (0x108u + 0x10u * (d))
+#define GI_DOMAIN_NUMBER_SHIFT   0u
+#define GI_DOMAIN_NUMBER_MASK    0x000000FFu
+#define GI_DOMAIN_VALID          0x80000000u
+#define GI_RR_HI_MASK            0x000003FFu
+#define GI_RR_FRAC_BITS          40u
+#define GI_RR_ONE_HI             0x00000100u
+
+/* Ports, p = 0 to 7, calibration in 2^-16 ns */
+#define GI_REG_PORT_MODE(p)      (0x200u + 0x20u * (p))
+#define GI_REG_RX_LATENCY(p)     (0x204u + 0x20u * (p))
+#define GI_REG_TX_LATENCY(p)     (0x208u + 0x20u * (p))
+#define GI_REG_ASYMMETRY(p)      (0x20Cu + 0x20u * (p))
+#define GI_REG_LINK_DELAY(p)     (0x210u + 0x20u * (p))
+#define GI_PORT_MODE_P2P         0x00000001u
+#define GI_PORT_MODE_TWO_STEP    0x00000002u
+
+/* Counters, saturating, any write clears */
+#define GI_REG_COUNTER(p, i)     (0x400u + 0x80u * (p) + 4u * (i))
+
+#define GI_CNT_RX_PTP_FRAMES          0u
+#define GI_CNT_RX_TRUNCATED           1u
+#define GI_CNT_RX_MALFORMED           2u
+#define GI_CNT_RX_MAC_ERROR           3u
+#define GI_CNT_RX_FCS_ERROR           4u
+#define GI_CNT_RX_UNKNOWN_DOMAIN      5u
+#define GI_CNT_RX_OVERFLOW            6u
+#define GI_CNT_RX_STAMP_MISSING       7u
+#define GI_CNT_TX_LAUNCHED            8u
+#define GI_CNT_TX_LINK_DOWN_DISCARD   9u
+#define GI_CNT_TX_FABRIC_UNDERRUN     10u
+#define GI_CNT_TX_HEADER_MISMATCH     11u
+#define GI_CNT_TX_METADATA_MISSING    12u
+#define GI_CNT_TX_TWO_STEP_UNHANDLED  13u
+#define GI_CNT_TX_CORRECTED           14u
+#define GI_CNT_TX_POISONED            15u
+#define GI_CNT_TX_SATURATED           16u
+
+#endif /* GI_REGS_H */
