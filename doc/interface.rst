@@ -350,7 +350,12 @@ to the even integer, and ``sat64`` clamps to ``[-2^63, 2^63 - 1]``. The sum is e
 example, ``R = 1,000,000`` and ``rr = 2^40 + 2^19`` (ratio ``1 + 2^-21``) give ``R * rr / 2^40 = 1,000,000.476837...``,
 so with ``CF_in = 0`` and ``LD = 0`` the result is 1,000,000. A product of exactly ``x.5`` rounds to the even neighbour.
 
-A correction that saturates is written as the clamp value and advances ``tx_saturated``.
+A correction that saturates is written as the clamp value and advances ``tx_saturated``. A poisoned frame is never
+counted as saturated.
+
+The same pipeline will serve the tracker and peer delay with two further kinds of request. A residence request returns
+``sat64(RHE(R * rr / 2^40))``. A turnaround request returns ``sat64(CF_in + R)``, with the ratio taken as exactly 1, so
+it is never poisoned by ``rr``.
 
 Rewriting the frame
 -------------------
@@ -383,7 +388,8 @@ nanoseconds stay below 10^9, and the carry goes into the seconds.
 
 A write of ``N`` to ``PHC_SLEW_CYCLES`` in access cycle ``w`` adds ``PHC_SLEW_WORD`` (signed, 2^-32 ns) to the
 increment in cycles ``w + 1`` to ``w + N``. A new write replaces a running slew, and a write of 0 stops it. Reading
-``PHC_SLEW_CYCLES`` returns the cycles still to run.
+``PHC_SLEW_CYCLES`` in access cycle ``r`` returns the number of cycles from ``r`` on in which the word is still added
+(``w + N - r + 1`` while the slew runs, then 0).
 
 A write of 1 to ``PHC_CMD`` bit 0 in access cycle ``w`` steps the clock by ``PHC_STEP_SEC`` seconds (signed, 48 bits)
 plus ``PHC_STEP_NS`` nanoseconds (below 10^9). The step enters ``Lead(w + 2)``, and the step epoch advances by one
