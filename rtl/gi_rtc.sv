@@ -1,3 +1,9 @@
+// Correction pipeline shared by the eight egress ports. One request is granted
+// per cycle by round robin, its residence is scaled by the rate ratio as
+// R + R * (rr - 1), and the whole sum is kept exact until a single round half
+// to even at 2^-16 ns and a saturation to signed 64 bits. Every result leaves
+// exactly RtcLatency cycles after its grant, with the port it belongs to.
+
 module gi_rtc
   import gi_pkg::*;
 #(
@@ -12,4 +18,287 @@ module gi_rtc
   output logic                rsp_valid,
   output rsp_t                rsp
 );
+
+  localparam int unsigned ResidenceW = ResidenceLimitW;
+  localparam int unsigned StampHighW = FrtW - ResidenceW;
+  localparam int unsigned RateOffsetW = RrFracW;
+  localparam int unsigned SumW = CfW + 2;
+  localparam int unsigned TotalW = SumW + RrFracW;
+  localparam int unsigned MidW = 33;
+  localparam int unsigned TopW = SumW - MidW;
+  localparam int unsigned RoundBit = RrFracW - 1;
+  localparam int unsigned AddendN = 3;
+
+  // Pipeline stage numbers, counted in cycles after the grant
+  localparam int unsigned StageOperands = 2;
+  localparam int unsigned StageTop = 7;
+
+  typedef struct packed {
+    logic valid;
+    logic [PortW-1:0] port;
+    gi_rtc_kind_e kind;
+    logic poison;
+  } control_t;
+
+  // Arbitration and request mux
+  logic [NumPorts-1:0] grant;
+  logic [$bits(req_t)-1:0] granted_bits;
+  logic [PortW-1:0] granted_port;
+
+  gi_rr_arb #(
+    .Width(NumPorts)
+  ) u_arb (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .req  (req_valid),
+    .grant(grant)
+  );
+
+  assign req_grant = grant;
+
+  always_comb begin
+    granted_bits = '0;
+    granted_port = '0;
+    for (int port = 0; port < NumPorts; port++) begin
+      if (grant[port]) begin
+        granted_bits = granted_bits | req[port];
+        granted_port = granted_port | PortW'(port);
+      end
+    end
+  end
+
+  // Stage 1: granted request
+  logic request_valid_q;
+  logic [PortW-1:0] request_port_q;
+  req_t request_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_valid_q <= 1'b0;
+    end else begin
+      request_valid_q <= |grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    request_q      <= req_t'(granted_bits);
+    request_port_q <= granted_port;
+  end
+
+  // Stage 2: residence, limits and operands
+  logic [ResidenceW:0] residence_low;
+  logic [StampHighW-1:0] eg_high;
+  logic [StampHighW-1:0] in_high;
+  logic residence_ok;
+  logic rate_ok;
+  logic [RateOffsetW-1:0] rate_offset;
+  logic kind_one_step;
+  logic kind_residence;
+  logic kind_turnaround;
+  logic poison;
+
+  assign residence_low = {1'b0, request_q.eg_stamp[ResidenceW-1:0]} - {1'b0, request_q.in_stamp[ResidenceW-1:0]};
+  assign eg_high = request_q.eg_stamp[FrtW-1:ResidenceW];
+  assign in_high = request_q.in_stamp[FrtW-1:ResidenceW];
+
+  // R lies in [0, 2^40) exactly when its upper 24 bits are zero, that is when
+  // the upper stamp halves differ by the borrow out of the lower subtraction.
+  // Both compares run beside the subtraction and the borrow only selects.
+  assign residence_ok = residence_low[ResidenceW] ? (eg_high == in_high + StampHighW'(1)) : (eg_high == in_high);
+
+  // rr must lie in [2^39, 3 * 2^39), so its top three bits read 001 or 010,
+  // and rr - 1 then fits a signed 40-bit word by flipping bit 40 into the sign.
+  assign rate_ok = (request_q.rr[RrW-1:RrFracW-1] == 3'b001) || (request_q.rr[RrW-1:RrFracW-1] == 3'b010);
+  assign rate_offset = {~request_q.rr[RrFracW], request_q.rr[RrFracW-2:0]};
+
+  assign kind_one_step = request_q.kind == RtcOneStep;
+  assign kind_residence = request_q.kind == RtcResidence;
+  assign kind_turnaround = request_q.kind == RtcTurnaround;
+
+  assign poison = !request_q.in_stamp_valid
+               || !residence_ok
+               || !(kind_one_step || kind_residence || kind_turnaround)
+               || (!kind_turnaround && !rate_ok);
+
+  control_t [StageTop:StageOperands] control_q;
+  logic [ResidenceW-1:0] residence_q;
+  logic [RateOffsetW-1:0] rate_offset_q;
+  logic [CfW-1:0] cf_q;
+  logic [LinkDelayW-1:0] link_delay_q;
+
+  // A poisoned request runs with zero operands, so its result is cf_in.
+  always_ff @(posedge clk) begin
+    residence_q   <= poison ? '0 : residence_low[ResidenceW-1:0];
+    rate_offset_q <= (poison || kind_turnaround) ? '0 : rate_offset;
+    cf_q          <= (kind_residence && !poison) ? '0 : request_q.cf_in;
+    link_delay_q  <= (kind_one_step && !poison) ? request_q.link_delay : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      control_q[StageOperands].valid <= 1'b0;
+    end else begin
+      control_q[StageOperands].valid <= request_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    control_q[StageOperands].port   <= request_port_q;
+    control_q[StageOperands].kind   <= request_q.kind;
+    control_q[StageOperands].poison <= poison;
+  end
+
+  // Control follows the data
+  for (genvar stage = StageOperands + 1; stage <= StageTop; stage++) begin : g_control
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        control_q[stage].valid <= 1'b0;
+      end else begin
+        control_q[stage].valid <= control_q[stage-1].valid;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      control_q[stage].port   <= control_q[stage-1].port;
+      control_q[stage].kind   <= control_q[stage-1].kind;
+      control_q[stage].poison <= control_q[stage-1].poison;
+    end
+  end
+
+  // Stages 3 and 4: R * (rr - 1) + (cf_in + R + link delay) * 2^40 in carry-save form
+  logic [AddendN-1:0][TotalW-1:0] addend;
+  logic [TotalW-1:0] tree_sum;
+  logic [TotalW-1:0] tree_carry;
+
+  assign addend[0] = {SumW'($signed(cf_q)), RrFracW'(0)};
+  assign addend[1] = {SumW'(residence_q), RrFracW'(0)};
+  assign addend[2] = {SumW'(link_delay_q), RrFracW'(0)};
+
+  gi_rtc_mul #(
+    .MultiplicandW(ResidenceW),
+    .MultiplierW  (RateOffsetW),
+    .ChunkW       (14),
+    .AddendN      (AddendN),
+    .SumW         (TotalW)
+  ) u_mul (
+    .clk         (clk),
+    .multiplicand(residence_q),
+    .multiplier  (rate_offset_q),
+    .addend      (addend),
+    .sum         (tree_sum),
+    .carry       (tree_carry)
+  );
+
+  // Stage 5: fraction below 2^-16 ns
+  logic [RrFracW:0] low;
+  logic [RrFracW-1:0] fraction_q;
+  logic low_carry_q;
+  logic [SumW-1:0] sum_high_q;
+  logic [SumW-1:0] carry_high_q;
+
+  assign low = {1'b0, tree_sum[RrFracW-1:0]} + {1'b0, tree_carry[RrFracW-1:0]};
+
+  always_ff @(posedge clk) begin
+    fraction_q   <= low[RrFracW-1:0];
+    low_carry_q  <= low[RrFracW];
+    sum_high_q   <= tree_sum[TotalW-1:RrFracW];
+    carry_high_q <= tree_carry[TotalW-1:RrFracW];
+  end
+
+  // Stage 6: round half to even, lower part of the integer sum
+  logic odd;
+  logic round_up;
+  logic [MidW+1:0] mid;
+  logic [MidW-1:0] mid_q;
+  logic [1:0] mid_carry_q;
+  logic [TopW-1:0] sum_top_q;
+  logic [TopW-1:0] carry_top_q;
+
+  assign odd = sum_high_q[0] ^ carry_high_q[0] ^ low_carry_q;
+  assign round_up = fraction_q[RoundBit] && (|fraction_q[RoundBit-1:0] || odd);
+  assign mid = (MidW + 2)'(sum_high_q[MidW-1:0]) + (MidW + 2)'(carry_high_q[MidW-1:0])
+             + (MidW + 2)'(low_carry_q) + (MidW + 2)'(round_up);
+
+  always_ff @(posedge clk) begin
+    mid_q       <= mid[MidW-1:0];
+    mid_carry_q <= mid[MidW+1:MidW];
+    sum_top_q   <= sum_high_q[SumW-1:MidW];
+    carry_top_q <= carry_high_q[SumW-1:MidW];
+  end
+
+  // Stage 7: upper part of the integer sum
+  logic [SumW-1:0] total_q;
+
+  always_ff @(posedge clk) begin
+    total_q <= {sum_top_q + carry_top_q + TopW'(mid_carry_q), mid_q};
+  end
+
+  // Stage 8: saturation
+  logic overflow;
+
+  assign overflow = !(&total_q[SumW-1:CfW-1] || !(|total_q[SumW-1:CfW-1]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid <= 1'b0;
+    end else begin
+      rsp_valid <= control_q[StageTop].valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rsp.port      <= control_q[StageTop].port;
+    rsp.kind      <= control_q[StageTop].kind;
+    rsp.poison    <= control_q[StageTop].poison;
+    rsp.saturated <= overflow;
+    if (!overflow) begin
+      rsp.value <= total_q[CfW-1:0];
+    end else if (total_q[SumW-1]) begin
+      rsp.value <= {1'b1, (CfW - 1)'(0)};
+    end else begin
+      rsp.value <= {1'b0, {(CfW - 1) {1'b1}}};
+    end
+  end
+
+`ifndef SYNTHESIS
+  // The asynchronous reset also disables the checks, which is not a synchronous use of it.
+  /* verilator lint_off SYNCASYNCNET */
+  logic [PortW-1:0] grant_index;
+
+  always_comb begin
+    grant_index = '0;
+    for (int port = 0; port < NumPorts; port++) begin
+      if (grant[port]) begin
+        grant_index = PortW'(port);
+      end
+    end
+  end
+
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(req_grant));
+
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_grant & ~req_valid) == '0);
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_request_held
+    a_request_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid[port] && !req_grant[port] |=> req_valid[port] && $stable(
+        req[port]
+    ));
+  end
+
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) |req_grant |-> ##RtcLatency rsp_valid && rsp.port == $past(
+      grant_index, RtcLatency
+  ));
+
+  a_no_stray_response :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> $past(|req_grant, RtcLatency));
+
+  a_poison_unsaturated :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp.poison |-> !rsp.saturated);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule
