@@ -1,0 +1,161 @@
+# Giessen-PTP lint, tests, synthesis checks and mutants
+
+BUILD_DIR ?= build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 900
+TEST_FILTER ?=
+SIMULATORS ?= sim verilator
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+
+# Units whose mutants run in CI
+MUTANT_UNITS ?=
+
+RTL_FILES := $(shell cat rtl/gi.f)
+FORMAT_FILES := $(shell find rtl dv/tb -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)
+SUITES ?= $(sort $(patsubst dv/tests/%/suite.mk,%,$(wildcard dv/tests/*/suite.mk)))
+TEST_DIR := $(BUILD_DIR)/test
+
+.PHONY: all ci lint lint-verilator lint-slang lint-format lint-filelist elab test test-runs mutants clean FORCE
+.DELETE_ON_ERROR:
+
+all: lint test elab
+
+include tools/flow.mk
+
+# Every step runs, so one report shows everything that fails
+ci:
+	@status=0; \
+	for step in lint test elab mutants; do \
+	  echo "== $$step"; \
+	  $(MAKE) --no-print-directory $$step || status=1; \
+	done; \
+	exit $$status
+
+# Lint
+
+lint:
+	@$(MAKE) --no-print-directory -k lint-filelist lint-verilator lint-slang lint-format
+
+lint-filelist:
+	@missing="$(filter-out $(RTL_FILES),$(wildcard rtl/*.sv rtl/common/*.sv))"; \
+	if [ -n "$$missing" ]; then echo "not in rtl/gi.f: $$missing"; exit 1; fi
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall --top-module gi_top rtl/lint/verilator.vlt -f rtl/gi.f
+
+lint-slang:
+	$(SLANG) --quiet -Wextra -Werror --top gi_top -f rtl/gi.f
+
+lint-format:
+	$(VERIBLE_FORMAT) --flagfile=rtl/lint/verible.flags --verify --inplace $(FORMAT_FILES) || { echo; exit 1; }
+
+# Synthesis lint
+
+elab:
+	@mkdir -p $(BUILD_DIR)/elab
+	$(elab_check) > $(BUILD_DIR)/elab/elab.log 2>&1 || { tail -40 $(BUILD_DIR)/elab/elab.log; exit 1; }
+	@echo "elab clean: $(BUILD_DIR)/elab/elab.log"
+
+# Test suites, each module a run of its own on every simulator
+
+define load_suite
+SUITE_TOPLEVEL :=
+SUITE_SOURCES :=
+SUITE_MODULES :=
+SUITE_KNOWN :=
+include dv/tests/$(1)/suite.mk
+$(1).top := $$(strip $$(SUITE_TOPLEVEL))
+$(1).sources := $$(strip $$(SUITE_SOURCES))
+$(1).modules := $$(strip $$(SUITE_MODULES))
+$(1).known := $$(strip $$(SUITE_KNOWN))
+endef
+$(foreach suite,$(SUITES),$(eval $(call load_suite,$(suite))))
+
+source_args = $(foreach source,$(1),$(if $(filter %.f,$(source)),-f $(source),$(source)))
+source_files = $(foreach source,$(1),$(source) $(if $(filter %.f,$(source)),$(shell cat $(source))))
+
+# A run is SUITE/SIMULATOR/MODULE, with its results in the folder of that name under TEST_DIR
+RUNS := $(foreach suite,$(SUITES),$(foreach module,$($(suite).modules),\
+  $(foreach simulator,$(SIMULATORS),$(suite)/$(simulator)/$(module))))
+
+define newline
+
+
+endef
+tab := $(shell printf '\t')
+suite_of = $(word 1,$(subst /, ,$(1)))
+simulator_of = $(word 2,$(subst /, ,$(1)))
+module_of = $(word 3,$(subst /, ,$(1)))
+run_row = $(subst /,$(tab),$(1))$(tab)$(TEST_DIR)/$(1)$(tab)$($(call suite_of,$(1)).known)
+
+COCOTB_LIB_DIR = $(eval COCOTB_LIB_DIR := $(shell $(PYTHON) -m cocotb_tools.config --lib-dir))$(COCOTB_LIB_DIR)
+COCOTB_SHARE = $(eval COCOTB_SHARE := $(shell $(PYTHON) -m cocotb_tools.config --share))$(COCOTB_SHARE)
+GPI_USERS = $(eval GPI_USERS := $(shell $(PYTHON) -m cocotb_tools.config --libpython);$(shell \
+  $(PYTHON) -m cocotb_tools.config --pygpi-entry-point))$(GPI_USERS)
+PYGPI_PYTHON_BIN = $(eval PYGPI_PYTHON_BIN := $(shell $(PYTHON) -m cocotb_tools.config --python-bin))$(PYGPI_PYTHON_BIN)
+
+# $(call cocotb_env,SUITE/SIMULATOR/MODULE)
+cocotb_env = COCOTB_TEST_MODULES=$(call module_of,$(1)) \
+  COCOTB_TOPLEVEL=$($(call suite_of,$(1)).top) \
+  TOPLEVEL_LANG=verilog \
+  COCOTB_RESULTS_FILE=$(abspath $(TEST_DIR)/$(1)/results.xml) \
+  COCOTB_RANDOM_SEED=$(SEED) \
+  COCOTB_ANSI_OUTPUT=0 \
+  $(if $(TEST_FILTER),COCOTB_TEST_FILTER='$(TEST_FILTER)') \
+  PYGPI_PYTHON_BIN=$(PYGPI_PYTHON_BIN) \
+  GPI_USERS='$(GPI_USERS)' \
+  PYTHONPATH=$(CURDIR)/dv/tests/$(call suite_of,$(1)):$(CURDIR)/dv/model:$(CURDIR)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
+
+# The Verilator model of a suite is built once and run by every module
+VERILATOR_TEST_FLAGS := -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
+  --assert --timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+
+run_sim = $(call sim_cocotb,$($(1).sources),$($(1).top))
+run_verilator = $(TEST_DIR)/$(1)/verilator.obj/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+define suite_rules
+$(TEST_DIR)/$(1)/verilator.obj/Vtop: $(call source_files,$($(1).sources)) dv/tests/$(1)/suite.mk
+	@rm -f $$@
+	@mkdir -p $$(@D)
+	@echo "  build     $(1) [verilator]"
+	@{ $(VERILATOR) $(VERILATOR_TEST_FLAGS) -Mdir $$(@D) --top-module $($(1).top) \
+	    -LDFLAGS "-Wl,-rpath,$$(COCOTB_LIB_DIR) -L$$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+	    $(call source_args,$($(1).sources)) $$(COCOTB_SHARE)/lib/verilator/verilator.cpp && \
+	  $$(MAKE) -C $$(@D) -f Vtop.mk; } > $$(@D)/../verilator.build.log 2>&1 || \
+	  echo "  FAILED    $(1) [verilator] build, see $$(@D)/../verilator.build.log"
+
+$(addsuffix /status,$(foreach module,$($(1).modules),$(TEST_DIR)/$(1)/verilator/$(module))): \
+  $(TEST_DIR)/$(1)/verilator.obj/Vtop
+
+$(TEST_DIR)/$(1)/sim.compile: $(call source_files,$($(1).sources)) FORCE
+	@mkdir -p $$(@D)
+	$$(call sim_compile,$($(1).sources),$($(1).top)) > $$@.log 2>&1 || { cat $$@.log; exit 1; }
+	@touch $$@
+endef
+$(foreach suite,$(SUITES),$(eval $(call suite_rules,$(suite))))
+
+$(TEST_DIR)/%/status: FORCE
+	@rm -f $(@D)/results.xml $(@D)/run.log
+	@mkdir -p $(@D)
+	@echo "  run       $(call suite_of,$*)/$(call module_of,$*) [$(call simulator_of,$*)]"
+	@$(call cocotb_env,$*) timeout --kill-after=30 $(TEST_TIMEOUT) $(call run_$(call simulator_of,$*),$(call suite_of,$*)) \
+	  > $(@D)/run.log 2>&1; echo $$? > $@
+
+test:
+	$(file >$(shell mkdir -p $(TEST_DIR))$(TEST_DIR)/runs.tsv,$(foreach run,$(RUNS),$(call run_row,$(run))$(newline)))
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs || true
+	@$(PYTHON) dv/summary.py $(TEST_DIR)/runs.tsv
+
+test-runs: $(patsubst %,$(TEST_DIR)/%/status,$(RUNS))
+
+# Mutants of the ready units, each on a copy of the tree
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(JOBS) --work $(BUILD_DIR)/mutants
+
+clean:
+	rm -rf $(BUILD_DIR)

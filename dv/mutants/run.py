@@ -1,0 +1,158 @@
+#!/usr/bin/env python3
+"""Run the mutants of the table against their tests on the simulator, each on a copy of the tree."""
+
+import argparse
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+from draw import read_table  # noqa: E402
+from summary import TIMEOUT_EXIT, judge  # noqa: E402
+
+TREE = ["Makefile", "tools", "rtl", "dv"]
+
+
+def copy_tree(target):
+    """A fresh copy of the sources, without build outputs."""
+    shutil.rmtree(target, ignore_errors=True)
+    target.mkdir(parents=True)
+    for name in TREE:
+        source = Path(name)
+        if source.is_dir():
+            shutil.copytree(source, target / name, ignore=shutil.ignore_patterns("__pycache__", "build"))
+        elif source.exists():
+            shutil.copy2(source, target / name)
+
+
+def locate(row):
+    """Line number of the row's old text today: the recorded line, else its one other place."""
+    path = Path(row["file"])
+    if not path.exists():
+        return None
+    lines = path.read_text().splitlines()
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return number
+    places = [index + 1 for index, text in enumerate(lines) if text == row["old"]]
+    return min(places, key=lambda place: abs(place - number)) if places else None
+
+
+def split_test(test):
+    """SUITE/MODULE[.TEST] as suite, module and cocotb filter."""
+    suite, _, name = test.partition("/")
+    module, _, case = name.partition(".")
+    return suite, module, rf"\.{case}\b" if case else ""
+
+
+def run_test(tree, test, timeout):
+    """Run one test module in a tree; return the judged outcome."""
+    suite, module, test_filter = split_test(test)
+    command = ["make", "--no-print-directory", "-C", str(tree), "BUILD_DIR=build", f"TEST_TIMEOUT={timeout}",
+               f"TEST_FILTER={test_filter}", f"build/test/{suite}/sim/{module}/status"]
+    subprocess.run(command, capture_output=True, text=True)
+    return judge(tree / "build" / "test" / suite / "sim" / module)
+
+
+def builds(tree, test):
+    """True if the simulator compiles the test's sources in this tree."""
+    suite = split_test(test)[0]
+    command = ["make", "--no-print-directory", "-C", str(tree), "BUILD_DIR=build", f"build/test/{suite}/sim.compile"]
+    return subprocess.run(command, capture_output=True, text=True).returncode == 0
+
+
+def run_mutant(row, work, timeout):
+    """Apply one row to a copy of the tree and run its test."""
+    number = locate(row)
+    if number is None:
+        return "gone"
+    tree = work / row["id"]
+    copy_tree(tree)
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    lines[number - 1] = row["new"] + "\n"
+    path.write_text("".join(lines))
+    if not builds(tree, row["test"]):
+        return "no-build"
+    tests, problems, exit_code = run_test(tree, row["test"], timeout)
+    if exit_code == TIMEOUT_EXIT:
+        return "timeout"
+    if any(not passed for _, passed in tests) or any(problem.startswith("simulator exit") for problem in problems):
+        return "killed"
+    return "error" if problems else "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--units", default="", help="units whose rows run, separated by spaces")
+    parser.add_argument("--ids", default="", help="rows to run, separated by spaces")
+    parser.add_argument("--table", type=Path, default=Path("dv/mutants/mutants.tsv"))
+    parser.add_argument("--work", type=Path, default=Path("build/mutants"))
+    parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds of one run")
+    parser.add_argument("--prune", action="store_true", help="drop rows that do not build or whose line is gone")
+    args = parser.parse_args()
+
+    units, ids = args.units.split(), args.ids.split()
+    if not units and not ids:
+        print("no unit is ready for mutants")
+        return 0
+    if not args.table.exists():
+        print(f"no mutant table at {args.table}")
+        return 1
+    rows = [row for row in read_table(args.table) if row["unit"] in units or row["id"] in ids]
+    missing = [unit for unit in units if not any(row["unit"] == unit for row in rows)]
+    if missing:
+        print(f"no mutant rows for ready units: {' '.join(missing)}")
+        return 1
+    work = args.work.resolve()
+
+    # Every test must pass on the unchanged tree, or a kill means nothing
+    failed = False
+    tests = sorted({row["test"] for row in rows if row["test"] != "-"})
+
+    def run_baseline(index_test):
+        index, test = index_test
+        copy_tree(work / f"base{index}")
+        return run_test(work / f"base{index}", test, args.timeout)
+
+    with ThreadPoolExecutor(args.jobs) as pool:
+        baseline = dict(zip(tests, pool.map(run_baseline, enumerate(tests))))
+    passing = set()
+    for test, (cases, problems, _) in baseline.items():
+        if problems or not all(passed for _, passed in cases):
+            print(f"baseline fails: {test} {' '.join(problems)}")
+            failed = True
+        else:
+            passing.add(test)
+
+    runnable = [row for row in rows if row["test"] in passing]
+    with ThreadPoolExecutor(args.jobs) as pool:
+        outcomes = dict(zip((row["id"] for row in runnable),
+                            pool.map(lambda row: run_mutant(row, work, args.timeout), runnable)))
+    for row in rows:
+        if row["id"] not in outcomes:
+            outcomes[row["id"]] = "gone" if locate(row) is None else "no test" if row["test"] == "-" else "baseline"
+
+    counts = {}
+    for row in rows:
+        outcome = outcomes[row["id"]]
+        if outcome == "survived" and row.get("waiver"):
+            outcome = "waived"
+        counts[outcome] = counts.get(outcome, 0) + 1
+        failed |= outcome not in ("killed", "waived", "no-build", "gone")
+        print(f"{row['id']}  {row['unit']:7} {row['kind']:7} {outcome:9} {row['test']:30} {row['file']}:{row['line']}")
+    print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
+
+    if args.prune:
+        dropped = {row_id for row_id, outcome in outcomes.items() if outcome in ("no-build", "gone")}
+        lines = args.table.read_text().splitlines(keepends=True)
+        args.table.write_text("".join(line for line in lines if line.split("\t", 1)[0] not in dropped))
+        print(f"{len(dropped)} rows left the table: {' '.join(sorted(dropped))}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

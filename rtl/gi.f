@@ -1,0 +1,20 @@
+rtl/gi_pkg.sv
+rtl/common/gi_crc32_step.sv
+rtl/common/gi_fifo.sv
+rtl/common/gi_hdr_walk.sv
+rtl/common/gi_ram_1r1w.sv
+rtl/common/gi_rr_arb.sv
+rtl/common/gi_rst_sync.sv
+rtl/common/gi_sync.sv
+rtl/gi_parse_align.sv
+rtl/gi_parse_fields.sv
+rtl/gi_parse_queue.sv
+rtl/gi_parse_stamp.sv
+rtl/gi_parse.sv
+rtl/gi_egress.sv
+rtl/gi_patch.sv
+rtl/gi_phc.sv
+rtl/gi_rtc_mul.sv
+rtl/gi_rtc.sv
+rtl/gi_regs.sv
+rtl/gi_top.sv

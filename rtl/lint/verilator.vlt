@@ -1,0 +1,17 @@
+`verilator_config
+
+// Package constants also serve the testbench and units that do not use them all
+lint_off -rule UNUSEDPARAM -file "*rtl/gi_pkg.sv"
+
+// The second stage of the reset synchronizer is loaded synchronously and drives the asynchronous resets
+lint_off -rule SYNCASYNCNET -file "*rtl/common/gi_rst_sync.sv"
+
+// The tracker, the peer delay unit and generated frames are not built yet, so these top-level nets have no reader
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_top.sv" -match "*'trk_req'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_top.sv" -match "*'evt_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_top.sv" -match "*'evt'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_top.sv" -match "*'trk_egr_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_top.sv" -match "*'trk_egr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_top.sv" -match "*'stamp_report_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_top.sv" -match "*'stamp_report'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_top.sv" -match "*'gen_ready'*"
