@@ -1,3 +1,10 @@
+// Egress front end of one port. A one-beat hold register between the fabric and the MAC slots
+// launches every beat into a granted slot while the beat behind it is already known, which
+// locates an FCS that straddles two beats. A start of frame waits for the wire accounting and,
+// for a correctable frame, sends one request to the correction pipeline. The last stage of a
+// fixed delay line checks the header walk against the metadata and builds the rewriter's
+// control word for each beat.
+
 module gi_egress
   import gi_pkg::*;
 #(
@@ -49,4 +56,608 @@ module gi_egress
 
   output gi_egress_cnt_t      cnt
 );
+
+  localparam int unsigned LineStages = TxReadyLatency - PatchLatency - 1;
+  localparam int unsigned TagW = 4;
+  localparam int unsigned Tags = 2 ** TagW;
+  localparam int unsigned LaneW = $clog2(KeepW);
+  localparam int unsigned ByteCountW = $clog2(KeepW + 1);
+  localparam int unsigned OffsetW = 8;
+  localparam int unsigned BeatIndexW = OffsetW - LaneW + 1;
+  localparam int unsigned SpacingW = $clog2(RtcRequestSpacing);
+  localparam int unsigned WaitW = $clog2(ArbWaitMax + 2);
+  localparam int unsigned SubnsShift = 8;
+  localparam int unsigned FcsBytes = 4;
+  localparam logic [WireTimeW-1:0] ByteTime = WireByteTime;
+  localparam logic [WireTimeW-1:0] GapTime = WireGapBytes * WireByteTime;
+  localparam logic [WireTimeW-1:0] CycleTime = WireCycleTime;
+  localparam logic signed [WireTimeW-1:0] WireFloor = -(2 ** (WireTimeW - 2));
+
+  typedef logic [KeepW-1:0][7:0] lanes_t;
+
+  typedef enum logic [1:0] {
+    CheckPending,
+    CheckPassed,
+    CheckFailed
+  } check_e;
+
+  // Per-frame record, from first beat to the tail of the delay line
+  typedef struct packed {
+    logic correct;
+    logic [MsgTypeW-1:0] msg_type;
+    logic udp;
+    logic underrun;
+    logic walk_done;
+    logic walk_ptp;
+    logic walk_udp;
+    logic [OffsetW-1:0] ptp_offset;
+    logic [OffsetW-1:0] csum_offset;
+  } frame_t;
+
+  // One delay line stage
+  typedef struct packed {
+    beat_t beat;
+    logic first;
+    logic [TagW-1:0] tag;
+    logic [KeepW-1:0] fcs_mask;
+    logic [1:0] fcs_lane;
+  } line_t;
+
+  function automatic logic [ByteCountW-1:0] count_lanes(input logic [KeepW-1:0] lanes);
+    logic [ByteCountW-1:0] total;
+    total = '0;
+    for (int lane = 0; lane < KeepW; lane++) begin
+      total = total + ByteCountW'(lanes[lane]);
+    end
+    return total;
+  endfunction
+
+  // Lanes at or above a lane index
+  function automatic logic [KeepW-1:0] lanes_from(input logic [LaneW-1:0] lane);
+    return {KeepW{1'b1}} << lane;
+  endfunction
+
+  // Out of reset
+  logic running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  // Metadata decode
+  gi_ing_rec_t fab_rec;
+  logic fab_ptp;
+  logic fab_one_step;
+  logic fab_two_step;
+  logic fab_correct;
+
+  assign fab_rec     = fab_meta.rec;
+  assign fab_ptp     = fab_meta_valid && (fab_rec.cls == ClassPtp);
+  assign fab_correct = fab_ptp && (fab_rec.action == ActForward) && fab_one_step;
+
+  always_comb begin
+    fab_one_step = 1'b0;
+    fab_two_step = 1'b0;
+    case (fab_rec.msg_type)
+      MsgSync: begin
+        fab_one_step = !fab_rec.two_step;
+        fab_two_step = fab_rec.two_step;
+      end
+      MsgDelayReq, MsgPdelayReq: fab_one_step = 1'b1;
+      MsgPdelayResp: begin
+        fab_one_step = !fab_rec.two_step;
+        fab_two_step = fab_rec.two_step;
+      end
+      MsgFollowUp, MsgPdelayRespFollowUp: fab_two_step = 1'b1;
+      default: ;
+    endcase
+  end
+
+  // Hold register and the frame waiting to start
+  logic synced;
+  logic accept_open;
+  logic drop_rest;
+  logic hold_valid;
+  beat_t hold_beat;
+  logic [TagW-1:0] hold_tag;
+  logic [WireTimeW-1:0] hold_wire;
+  logic [ByteCountW-1:0] hold_bytes;
+  logic sending;
+  logic [TagW-1:0] accept_tag;
+
+  logic pend_correct;
+  logic pend_two_step;
+  gi_ing_rec_t pend_rec;
+
+  // Launch decision
+  logic hold_first;
+  logic [WireTimeW-1:0] slot_time;
+  logic signed [WireTimeW-1:0] wire_busy;
+  logic [SpacingW-1:0] spacing;
+  logic wire_free;
+  logic spacing_free;
+  logic start;
+  logic discard;
+  logic launch;
+  logic underrun;
+
+  assign hold_first   = hold_valid && !sending;
+  assign slot_time    = WireTimeW'({mac_slot_subns, SubnsShift'(0)});
+  assign wire_free    = $signed(slot_time) >= wire_busy;
+  assign spacing_free = !pend_correct || (spacing == '0);
+  assign start        = hold_first && link_up && mac_ready && wire_free && spacing_free;
+  assign discard      = hold_first && !link_up;
+  assign launch       = start || (sending && hold_valid && mac_ready);
+
+  // The beat behind a launched beat must be on the fabric in the same cycle
+  assign underrun     = launch && !hold_beat.last && !fab_valid;
+
+  // Fabric side
+  logic accept;
+  logic accept_first;
+  logic walk_take;
+  logic accept_drop;
+  logic store;
+  logic hold_free;
+  logic [TagW-1:0] beat_tag;
+
+  assign hold_free    = !hold_valid || launch || discard;
+  assign fab_ready    = running && (!synced || drop_rest || hold_free);
+  assign accept       = fab_valid && fab_ready;
+  assign walk_take    = accept && (synced || fab_meta_valid);
+  assign accept_first = !accept_open;
+  assign accept_drop  = !walk_take || (accept_open && (drop_rest || discard));
+  assign store        = accept && !accept_drop;
+  assign beat_tag     = accept_first ? accept_tag + 1'b1 : accept_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      synced      <= 1'b0;
+      accept_open <= 1'b0;
+      drop_rest   <= 1'b0;
+      accept_tag  <= '0;
+      hold_valid  <= 1'b0;
+      sending     <= 1'b0;
+    end else begin
+      if (accept && fab_meta_valid) begin
+        synced <= 1'b1;
+      end
+      if (walk_take) begin
+        accept_open <= !fab_beat.last;
+        accept_tag  <= beat_tag;
+      end
+
+      if (discard && !hold_beat.last && !(accept && fab_beat.last)) begin
+        drop_rest <= 1'b1;
+      end else if (accept && fab_beat.last) begin
+        drop_rest <= 1'b0;
+      end
+
+      if (store) begin
+        hold_valid <= 1'b1;
+      end else if (hold_free) begin
+        hold_valid <= 1'b0;
+      end
+
+      if (launch) begin
+        sending <= !hold_beat.last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store) begin
+      hold_beat  <= fab_beat;
+      hold_tag   <= beat_tag;
+      hold_bytes <= count_lanes(fab_beat.keep);
+      hold_wire  <= WireTimeW'(count_lanes(fab_beat.keep)) * ByteTime + (fab_beat.last ? GapTime : '0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_correct  <= 1'b0;
+      pend_two_step <= 1'b0;
+    end else if (store && accept_first) begin
+      pend_correct  <= fab_correct;
+      pend_two_step <= fab_ptp && fab_two_step;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store && accept_first) begin
+      pend_rec <= fab_rec;
+    end
+  end
+
+  // Wire accounting, in 2^-16 ns from the start of the slot granted now. Inside a frame the
+  // count may go negative, because the MAC paces the frame's bytes from its start of frame and
+  // a grant gap must not push the next start back. Between frames it stops at zero.
+  logic signed [WireTimeW-1:0] wire_after;
+  logic signed [WireTimeW-1:0] wire_next;
+  logic frame_continues;
+
+  assign frame_continues = launch ? !hold_beat.last : sending;
+
+  always_comb begin
+    wire_after = wire_busy;
+    if (start) begin
+      wire_after = $signed(slot_time + hold_wire);
+    end else if (launch) begin
+      wire_after = wire_busy + $signed(hold_wire);
+    end
+    wire_next = wire_after - $signed(CycleTime);
+    if (wire_next < WireFloor) begin
+      wire_next = WireFloor;
+    end
+    if (!frame_continues && (wire_next < 0)) begin
+      wire_next = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wire_busy <= '0;
+    end else begin
+      wire_busy <= wire_next;
+    end
+  end
+
+  // Correction request
+  logic request;
+  logic [FrtW-1:0] tx_latency;
+  logic [FrtW-1:0] egress_stamp;
+  logic [WaitW-1:0] request_wait;
+
+  assign request      = start && pend_correct;
+  assign tx_latency   = FrtW'(cfg.port[PortIndex].tx_latency);
+  assign egress_stamp = frt_lead + FrtW'(slot_time) + tx_latency;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtc_req_valid <= 1'b0;
+      spacing       <= '0;
+      request_wait  <= '0;
+    end else begin
+      if (request) begin
+        rtc_req_valid <= 1'b1;
+      end else if (rtc_grant) begin
+        rtc_req_valid <= 1'b0;
+      end
+
+      if (request) begin
+        spacing <= SpacingW'(RtcRequestSpacing - 1);
+      end else if (spacing != '0) begin
+        spacing <= spacing - 1'b1;
+      end
+
+      if (rtc_req_valid && !rtc_grant) begin
+        request_wait <= request_wait + 1'b1;
+      end else begin
+        request_wait <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request) begin
+      rtc_req.kind           <= RtcOneStep;
+      rtc_req.in_stamp_valid <= pend_rec.stamp_valid;
+      rtc_req.in_stamp       <= pend_rec.stamp;
+      rtc_req.eg_stamp       <= egress_stamp;
+      rtc_req.cf_in          <= pend_rec.cf_in;
+      rtc_req.rr             <= pend_rec.rr;
+      rtc_req.link_delay     <= pend_rec.link_delay;
+    end
+  end
+
+  // Header walk over every beat taken from the fabric
+  gi_hdr_info_t walk;
+
+  gi_hdr_walk #(
+    .beat_t(beat_t)
+  ) u_walk (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .valid(walk_take),
+    .beat (fab_beat),
+    .info (walk)
+  );
+
+  // Frame records. The walk result describes the frame of accept_tag one cycle after the
+  // beat, and holds until the next first beat is taken.
+  frame_t frames[Tags];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frames <= '{default: '0};
+    end else begin
+      for (int tag = 0; tag < Tags; tag++) begin
+        if (walk.done && (accept_tag == TagW'(tag))) begin
+          frames[tag].walk_done   <= 1'b1;
+          frames[tag].walk_ptp    <= walk.ptp;
+          frames[tag].walk_udp    <= walk.udp;
+          frames[tag].ptp_offset  <= walk.ptp_offset;
+          frames[tag].csum_offset <= walk.udp_csum_offset;
+        end
+        if (underrun && (hold_tag == TagW'(tag))) begin
+          frames[tag].underrun <= 1'b1;
+        end
+        if (walk_take && accept_first && (beat_tag == TagW'(tag))) begin
+          frames[tag] <= '{correct: fab_correct, msg_type: fab_rec.msg_type, udp: fab_rec.udp, default: '0};
+        end
+      end
+    end
+  end
+
+  // Lanes of the FCS in a launched beat. A last beat of fewer than four bytes leaves the
+  // start of the FCS in the beat before it.
+  logic [KeepW-1:0] launch_fcs_mask;
+  logic [1:0] launch_fcs_lane;
+  logic next_short;
+  logic [ByteCountW-1:0] next_bytes;
+
+  assign next_bytes = count_lanes(fab_beat.keep);
+  assign next_short = fab_valid && fab_beat.last && (next_bytes < ByteCountW'(FcsBytes));
+
+  always_comb begin
+    launch_fcs_mask = '0;
+    launch_fcs_lane = hold_bytes[1:0];
+    if (hold_beat.last) begin
+      launch_fcs_mask = hold_beat.keep & ~(hold_beat.keep >> FcsBytes);
+    end else if (next_short) begin
+      launch_fcs_mask = {KeepW{1'b1}} << (FcsBytes + 32'(next_bytes));
+      launch_fcs_lane = next_bytes[1:0];
+    end
+  end
+
+  // Delay line
+  logic [LineStages:1] line_valid;
+  line_t line[1:LineStages];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_valid <= '0;
+    end else begin
+      line_valid <= {line_valid[LineStages-1:1], launch};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    line[1] <= '{
+        beat: hold_beat,
+        first: start,
+        tag: hold_tag,
+        fcs_mask: launch_fcs_mask,
+        fcs_lane: launch_fcs_lane
+    };
+    for (int stage = 2; stage <= LineStages; stage++) begin
+      line[stage] <= line[stage-1];
+    end
+  end
+
+  // Tail, check of the walk against the metadata and the control word
+  line_t tail;
+  frame_t tail_frame;
+  lanes_t tail_lanes;
+  logic [BeatIndexW-1:0] tail_index_q;
+  logic [BeatIndexW-1:0] tail_index;
+  check_e check_q;
+  check_e check_in;
+  check_e check_next;
+  logic [BeatIndexW-1:0] ptp_beat;
+  logic [LaneW-1:0] ptp_lane;
+  logic [BeatIndexW-1:0] csum_beat;
+  logic [LaneW-1:0] csum_lane;
+  logic [MsgTypeW-1:0] msg_type;
+  logic header_ok;
+  logic passed;
+  logic [KeepW-1:0] cf_mask;
+  logic [KeepW-1:0] csum_mask;
+  logic mismatch;
+
+  assign tail = line[LineStages];
+  assign tail_frame = frames[tail.tag];
+  assign tail_lanes = lanes_t'(tail.beat.data);
+  assign tail_index = tail.first ? '0 : (tail_index_q == '1) ? tail_index_q : tail_index_q + 1'b1;
+  assign check_in = tail.first ? CheckPending : check_q;
+  assign ptp_beat = BeatIndexW'(tail_frame.ptp_offset[OffsetW-1:LaneW]);
+  assign ptp_lane = tail_frame.ptp_offset[LaneW-1:0];
+  assign csum_beat = BeatIndexW'(tail_frame.csum_offset[OffsetW-1:LaneW]);
+  assign csum_lane = tail_frame.csum_offset[LaneW-1:0];
+  assign msg_type = tail_lanes[ptp_lane][MsgTypeW-1:0];
+  assign header_ok  = tail_frame.walk_ptp && (tail_frame.walk_udp == tail_frame.udp) && (msg_type == tail_frame.msg_type);
+
+  // The walk is settled one cycle after the beat behind the PTP header start is taken, which
+  // is before that header beat reaches the tail. A frame still unsettled there fails.
+  always_comb begin
+    check_next = check_in;
+    if (tail_frame.correct && (check_in == CheckPending)) begin
+      if (tail_frame.walk_done && !tail_frame.walk_ptp) begin
+        check_next = CheckFailed;
+      end else if (tail_frame.walk_done && (tail_index == ptp_beat)) begin
+        check_next = header_ok ? CheckPassed : CheckFailed;
+      end else if ((tail_frame.walk_done && (tail_index > ptp_beat)) || tail.beat.last) begin
+        check_next = CheckFailed;
+      end
+    end
+  end
+
+  assign passed   = (check_next == CheckPassed);
+  assign mismatch = line_valid[LineStages] && (check_in == CheckPending) && (check_next == CheckFailed);
+
+  always_comb begin
+    cf_mask   = '0;
+    csum_mask = '0;
+    if (passed && (tail_index == ptp_beat + BeatIndexW'(1))) begin
+      cf_mask = lanes_from(ptp_lane);
+    end else if (passed && (tail_index == ptp_beat + BeatIndexW'(2))) begin
+      cf_mask = ~lanes_from(ptp_lane);
+    end
+    if (passed && tail_frame.walk_udp && (tail_index == csum_beat)) begin
+      csum_mask = KeepW'(2'b11) << csum_lane;
+    end
+    cf_mask   = cf_mask & tail.beat.keep;
+    csum_mask = csum_mask & tail.beat.keep;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_index_q <= '0;
+      check_q      <= CheckPending;
+      dl_valid     <= 1'b0;
+      ctl_valid    <= 1'b0;
+    end else begin
+      if (line_valid[LineStages]) begin
+        tail_index_q <= tail_index;
+        check_q      <= check_next;
+      end
+      dl_valid  <= line_valid[LineStages];
+      ctl_valid <= line_valid[LineStages];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    dl_beat         <= tail.beat;
+    ctl.op          <= tail_frame.underrun ? PatchPoison : (|(cf_mask | csum_mask)) ? PatchCorrect : PatchPass;
+    ctl.rtc_pending <= tail_frame.correct;
+    ctl.cf_mask     <= cf_mask;
+    ctl.cf_lane     <= ptp_lane;
+    ctl.csum_mask   <= csum_mask;
+    ctl.fcs_mask    <= tail.fcs_mask;
+    ctl.fcs_lane    <= tail.fcs_lane;
+    ctl.cf_value    <= '0;
+  end
+
+  // Counters
+  logic frame_underrun;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_underrun <= 1'b0;
+    end else if (start) begin
+      frame_underrun <= underrun;
+    end else if (underrun) begin
+      frame_underrun <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt <= '0;
+    end else begin
+      cnt.launched           <= start;
+      cnt.link_down_discard  <= discard;
+      cnt.fabric_underrun    <= underrun && (start || !frame_underrun);
+      cnt.header_mismatch    <= mismatch;
+      cnt.metadata_missing   <= store && accept_first && !fab_meta_valid;
+      cnt.two_step_unhandled <= start && pend_two_step;
+    end
+  end
+
+  // Features still to come
+  assign gen_ready          = 1'b0;
+  assign stamp_report_valid = 1'b0;
+  assign stamp_report       = '0;
+  assign trk_egr_valid      = 1'b0;
+  assign trk_egr            = '0;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg, gen_valid, gen_beat, gen_meta, fab_meta, walk, pend_rec, hold_bytes[ByteCountW-1:2]};
+
+  // A testbench that provokes an underrun on purpose defines GI_ALLOW_UNDERRUN
+`ifdef GI_ALLOW_UNDERRUN
+  localparam bit CheckUnderrun = 1'b0;
+`else
+  localparam bit CheckUnderrun = 1'b1;
+`endif
+
+`ifndef SYNTHESIS
+  // The asynchronous reset also disables the checks, which is not a synchronous use of it.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // State before the first reset is random in simulation, so the checks start with a reset.
+  // The flag needs its declared value for that.
+  /* verilator lint_off PROCASSINIT */
+  bit checks_on = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      checks_on <= 1'b1;
+    end
+  end
+  /* verilator lint_on PROCASSINIT */
+
+  // Fabric contract, a beat in every granted cycle within a frame
+  a_fabric_beat_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) CheckUnderrun && launch && !hold_beat.last |-> fab_valid);
+
+  a_meta_on_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) synced && accept && fab_meta_valid |-> !accept_open);
+
+  a_fabric_keep :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+                   fab_valid |-> (fab_beat.last ? (fab_beat.keep[0] && ((fab_beat.keep & (fab_beat.keep + 1'b1)) == '0))
+                                                : (fab_beat.keep == '1)));
+
+  a_fabric_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) fab_valid && !fab_ready |=> fab_valid && $stable(
+      fab_beat
+  ));
+
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !running |-> !fab_ready);
+
+  a_launch_granted :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) launch |-> mac_ready && hold_valid);
+
+  a_hold_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) store |-> hold_free);
+
+  a_start_wire :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) start |-> $signed(slot_time) >= wire_busy);
+
+  a_wire_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !sending |-> (wire_busy >= 0) && (wire_busy < 2 ** (WireTimeW - 2)));
+
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rtc_req_valid && !rtc_grant |=> rtc_req_valid);
+
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rtc_req_valid && !rtc_grant |=> $stable(rtc_req));
+
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rtc_grant |-> rtc_req_valid);
+
+  a_request_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) request |-> !rtc_req_valid || rtc_grant);
+
+  a_request_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) 32'(request_wait) <= ArbWaitMax);
+
+  a_ctl_with_beat :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) ctl_valid == dl_valid);
+
+  a_line_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) launch |-> ##(TxReadyLatency-PatchLatency) dl_valid);
+
+  // Records stay unique while their frames are in the delay line
+  function automatic int frames_in_line();
+    int count;
+    count = 0;
+    for (int stage = 1; stage <= LineStages; stage++) begin
+      count += int'(line_valid[stage] && line[stage].first);
+    end
+    return count;
+  endfunction
+
+  a_tags_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) frames_in_line() < Tags - 2);
+
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule

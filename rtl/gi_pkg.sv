@@ -226,13 +226,16 @@ package gi_pkg;
     logic [CfW-1:0] value;
   } gi_rtc_rsp_t;
 
-  // Egress to rewriter, one control word per frame with its first beat
+  // Egress to rewriter, one control word with every beat. The masks select lanes of this beat.
+  // cf_lane is the lane of correctionField byte 0 modulo 8, fcs_lane that of FCS byte 0 modulo 4.
   typedef struct packed {
     gi_patch_op_e op;
     logic rtc_pending;
-    logic [7:0] cf_offset;
-    logic udp;
-    logic [7:0] udp_csum_offset;
+    logic [KeepW-1:0] cf_mask;
+    logic [$clog2(KeepW)-1:0] cf_lane;
+    logic [KeepW-1:0] csum_mask;
+    logic [KeepW-1:0] fcs_mask;
+    logic [1:0] fcs_lane;
     logic [CfW-1:0] cf_value;
   } gi_patch_ctl_t;
 
