@@ -241,7 +241,7 @@ package gi_pkg;
 
   // Tracker interfaces, answered by the tracker
   typedef enum logic [1:0] {
-    TrkAlloc = 2'd0,
+    TrkAlloc  = 2'd0,
     TrkLookup = 2'd1
   } gi_trk_op_e;
 
@@ -254,7 +254,7 @@ package gi_pkg;
   } gi_trk_key_t;
 
   typedef struct packed {
-    gi_trk_op_e op;
+    gi_trk_op_e  op;
     gi_trk_key_t key;
   } gi_trk_req_t;
 
