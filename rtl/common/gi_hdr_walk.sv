@@ -1,3 +1,16 @@
+// Header walker for lane-0 aligned frames. It finds the EtherType behind up to two VLAN tags,
+// checks an IPv4 header (checksum, fragment fields, protocol) and the UDP destination port,
+// and reports where the PTP header starts. Fields of the IPv4 header are read from a
+// two-beat window, so the walk keeps pace with one beat per cycle.
+//
+// Timing of info: it is registered, so in the cycle after a beat is taken, info describes
+// the frame up to and including that beat. The offsets and vlan_tags are set as soon as they
+// are known and then hold. done rises once the walk is settled, at the latest in the cycle
+// after the last beat, and ptp, udp, event_port, ip_error and truncated are final from then
+// on. All of info holds until the first beat of the next frame is taken, which clears it.
+// Note that done can rise before the last beat, but only once the bytes the walk used are
+// known to lie before the FCS.
+
 module gi_hdr_walk
   import gi_pkg::*;
 #(
@@ -9,4 +22,348 @@ module gi_hdr_walk
   input  beat_t        beat,
   output gi_hdr_info_t info
 );
+
+  localparam int unsigned IndexW = 5;
+  localparam int unsigned OffsetW = 8;
+  localparam int unsigned SumW = 21;
+  localparam int unsigned WordsPerBeat = DataW / 16;
+  localparam logic [15:0] TpidCustomer = 16'h8100;
+  localparam logic [15:0] TpidService = 16'h88A8;
+  localparam logic [15:0] EtherTypePtp = 16'h88F7;
+  localparam logic [15:0] EtherTypeIpv4 = 16'h0800;
+  localparam logic [15:0] FragmentMask = 16'h3FFF;
+  localparam logic [7:0] ProtocolUdp = 8'd17;
+  localparam logic [15:0] PortEvent = 16'd319;
+  localparam logic [15:0] PortGeneral = 16'd320;
+  localparam logic [OffsetW-1:0] MacHeaderBytes = 8'd14;
+  localparam logic [OffsetW-1:0] IpMinHeaderBytes = 8'd20;
+  localparam logic [OffsetW-1:0] UdpHeaderBytes = 8'd8;
+  localparam logic [OffsetW-1:0] FcsBytes = 8'd4;
+
+  // Frame position
+  logic first_q;
+  logic ended_q;
+  logic [IndexW-1:0] index_q;
+  logic [OffsetW-1:0] bytes_q;
+  logic [DataW-1:0] prev_q;
+
+  // Ethernet header
+  logic [1:0] tags_q;
+  logic eth_done_q;
+  logic l2_q;
+  logic ipv4_q;
+
+  // IPv4 and UDP headers
+  logic ip_started_q;
+  logic version_ok_q;
+  logic fragment_q;
+  logic [7:0] protocol_q;
+  logic [SumW-1:0] sum_q;
+  logic sum_done_q;
+  logic [OffsetW-1:0] udp_offset_q;
+  logic port_seen_q;
+  logic [15:0] port_q;
+
+  // Reported offsets
+  logic [OffsetW-1:0] ptp_offset_q;
+  logic [OffsetW-1:0] udp_csum_offset_q;
+
+  logic take;
+  logic first_beat;
+  logic [IndexW-1:0] index;
+  logic [OffsetW-1:0] beat_bytes;
+  logic [OffsetW-1:0] payload_offset;
+
+  function automatic logic is_tpid(input logic [15:0] value);
+    return (value == TpidCustomer) || (value == TpidService);
+  endfunction
+
+  // Bytes at an absolute offset, from this beat or the one before
+  function automatic logic in_window(input logic [IndexW-1:0] block, input logic [IndexW-1:0] beat_index);
+    return ({1'b0, block} == {1'b0, beat_index}) || ({1'b0, block} + 1'b1 == {1'b0, beat_index});
+  endfunction
+
+  function automatic logic [7:0] window_byte(input logic [OffsetW-1:0] offset, input logic [IndexW-1:0] beat_index,
+                                             input logic [DataW-1:0] current, input logic [DataW-1:0] previous);
+    if (offset[OffsetW-1:3] == beat_index) begin
+      return current[8*offset[2:0]+:8];
+    end
+    return previous[8*offset[2:0]+:8];
+  endfunction
+
+  function automatic logic [15:0] word_of(input logic [DataW-1:0] data, input int unsigned word);
+    return {data[16*word+:8], data[16*word+8+:8]};
+  endfunction
+
+  assign take = valid;
+  assign first_beat = first_q;
+  assign index = first_beat ? '0 : index_q;
+  assign payload_offset = MacHeaderBytes + {4'd0, tags_q, 2'b00};
+
+  always_comb begin
+    beat_bytes = '0;
+    for (int lane = 0; lane < KeepW; lane++) begin
+      beat_bytes = beat_bytes + OffsetW'(beat.keep[lane]);
+    end
+  end
+
+  // Ethernet header, decided from the current beat
+  logic eth_step;
+  logic [1:0] tags_next;
+  logic eth_done_next;
+  logic [15:0] ether_type;
+  logic [OffsetW-1:0] payload_offset_next;
+
+  always_comb begin
+    eth_step = 1'b0;
+    tags_next = tags_q;
+    eth_done_next = eth_done_q;
+    ether_type = '0;
+    if (!first_beat && !eth_done_q) begin
+      if (index == IndexW'(1)) begin
+        eth_step = 1'b1;
+        if (is_tpid(word_of(beat.data, 2))) begin
+          tags_next = 2'd1;
+        end else begin
+          eth_done_next = 1'b1;
+          ether_type = word_of(beat.data, 2);
+        end
+      end else if (index == IndexW'(2) && tags_q == 2'd1) begin
+        eth_step = 1'b1;
+        eth_done_next = 1'b1;
+        if (is_tpid(word_of(beat.data, 0))) begin
+          tags_next  = 2'd2;
+          ether_type = word_of(beat.data, 2);
+        end else begin
+          ether_type = word_of(beat.data, 0);
+        end
+      end
+    end
+    payload_offset_next = MacHeaderBytes + {4'd0, tags_next, 2'b00};
+  end
+
+  // IPv4 header and UDP port, read from the two-beat window
+  logic ip_step;
+  logic [7:0] version_byte;
+  logic [OffsetW-1:0] flags_offset;
+  logic [OffsetW-1:0] protocol_offset;
+  logic [OffsetW-1:0] port_offset;
+  logic flags_seen;
+  logic [15:0] flags_word;
+  logic protocol_seen;
+  logic [7:0] protocol_byte;
+  logic port_seen;
+  logic [15:0] port_word;
+  logic [3:0] ihl;
+  logic [OffsetW-1:0] header_end;
+  logic [OffsetW-1:0] udp_offset_next;
+  logic [SumW-1:0] sum_next;
+  logic [OffsetW-1:0] beat_offset;
+  logic [OffsetW-1:0] prev_offset;
+
+  assign ip_step = !first_beat && eth_done_q && ipv4_q;
+  assign beat_offset = {index, 3'b000};
+  assign prev_offset = beat_offset - 8'd8;
+
+  always_comb begin
+    version_byte = window_byte(payload_offset, index, beat.data, prev_q);
+    flags_offset = payload_offset + 8'd6;
+    protocol_offset = payload_offset + 8'd9;
+    port_offset = udp_offset_q + 8'd2;
+    flags_seen = in_window(flags_offset[OffsetW-1:3], index);
+    flags_word = {
+      window_byte(flags_offset, index, beat.data, prev_q), window_byte(flags_offset + 8'd1, index, beat.data, prev_q)
+    };
+    protocol_seen = in_window(protocol_offset[OffsetW-1:3], index);
+    protocol_byte = window_byte(protocol_offset, index, beat.data, prev_q);
+    port_seen = in_window(port_offset[OffsetW-1:3], index);
+    port_word = {
+      window_byte(port_offset, index, beat.data, prev_q), window_byte(port_offset + 8'd1, index, beat.data, prev_q)
+    };
+    ihl = version_byte[3:0];
+    udp_offset_next = payload_offset + {2'b00, ihl, 2'b00};
+
+    // Until IHL is known every word of the window lies in the first 20 header bytes.
+    header_end = ip_started_q ? udp_offset_q : payload_offset + IpMinHeaderBytes;
+    sum_next = ip_started_q ? sum_q : '0;
+    for (int word = 0; word < WordsPerBeat; word++) begin
+      if (beat_offset + OffsetW'(2 * word) >= payload_offset && beat_offset + OffsetW'(2 * word) < header_end) begin
+        sum_next = sum_next + SumW'(word_of(beat.data, word));
+      end
+      if (!ip_started_q && prev_offset + OffsetW'(2 * word) >= payload_offset) begin
+        sum_next = sum_next + SumW'(word_of(prev_q, word));
+      end
+    end
+  end
+
+  // State
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q <= 1'b1;
+      ended_q <= 1'b0;
+      index_q <= '0;
+      bytes_q <= '0;
+      prev_q <= '0;
+      tags_q <= '0;
+      eth_done_q <= 1'b0;
+      l2_q <= 1'b0;
+      ipv4_q <= 1'b0;
+      ip_started_q <= 1'b0;
+      version_ok_q <= 1'b0;
+      fragment_q <= 1'b0;
+      protocol_q <= '0;
+      sum_q <= '0;
+      sum_done_q <= 1'b0;
+      udp_offset_q <= '0;
+      port_seen_q <= 1'b0;
+      port_q <= '0;
+      ptp_offset_q <= '0;
+      udp_csum_offset_q <= '0;
+    end else if (take) begin
+      first_q <= beat.last;
+      ended_q <= beat.last;
+      index_q <= (index == '1) ? index : index + 1'b1;
+      prev_q  <= beat.data;
+      if (first_beat) begin
+        bytes_q <= beat_bytes;
+      end else if (bytes_q > 8'(255 - KeepW)) begin
+        bytes_q <= 8'd255;
+      end else begin
+        bytes_q <= bytes_q + beat_bytes;
+      end
+
+      if (first_beat) begin
+        tags_q <= '0;
+        eth_done_q <= 1'b0;
+        l2_q <= 1'b0;
+        ipv4_q <= 1'b0;
+        ip_started_q <= 1'b0;
+        version_ok_q <= 1'b0;
+        fragment_q <= 1'b0;
+        protocol_q <= '0;
+        sum_q <= '0;
+        sum_done_q <= 1'b0;
+        udp_offset_q <= '0;
+        port_seen_q <= 1'b0;
+        port_q <= '0;
+        ptp_offset_q <= '0;
+        udp_csum_offset_q <= '0;
+      end else begin
+        if (eth_step) begin
+          tags_q <= tags_next;
+          eth_done_q <= eth_done_next;
+          l2_q <= eth_done_next && (ether_type == EtherTypePtp);
+          ipv4_q <= eth_done_next && (ether_type == EtherTypeIpv4);
+          if (eth_done_next && ether_type == EtherTypePtp) begin
+            ptp_offset_q <= payload_offset_next;
+          end
+        end
+
+        if (ip_step) begin
+          ip_started_q <= 1'b1;
+          sum_q <= sum_next;
+          if (!ip_started_q) begin
+            version_ok_q <= (version_byte[7:4] == 4'd4) && (ihl >= 4'd5);
+            udp_offset_q <= udp_offset_next;
+            udp_csum_offset_q <= udp_offset_next + 8'd6;
+            ptp_offset_q <= udp_offset_next + UdpHeaderBytes;
+          end
+          if (ip_started_q && udp_offset_q <= beat_offset + 8'd8) begin
+            sum_done_q <= 1'b1;
+          end
+          if (flags_seen) begin
+            fragment_q <= (flags_word & FragmentMask) != '0;
+          end
+          if (protocol_seen) begin
+            protocol_q <= protocol_byte;
+          end
+          if (ip_started_q && port_seen) begin
+            port_seen_q <= 1'b1;
+            port_q <= port_word;
+          end
+        end
+      end
+    end
+  end
+
+  // Verdict
+  logic reached;
+  logic [OffsetW-1:0] need_end;
+  logic verdict_ptp;
+  logic verdict_udp;
+  logic verdict_ip_error;
+  logic sum_ok;
+  logic present;
+  logic settled;
+
+  // A correct header sums to 0xFFFF in ones' complement, so the raw sum is a nonzero multiple
+  // of 0xFFFF. With the carries in sum_q[20:16] that leaves sum_q[15:0] == ~carries.
+  assign sum_ok = (sum_q[15:0] == ~{11'd0, sum_q[SumW-1:16]});
+
+  always_comb begin
+    reached = 1'b0;
+    need_end = payload_offset;
+    verdict_ptp = 1'b0;
+    verdict_udp = 1'b0;
+    verdict_ip_error = 1'b0;
+    if (eth_done_q && !ipv4_q) begin
+      reached = 1'b1;
+      verdict_ptp = l2_q;
+    end else if (eth_done_q && ip_started_q) begin
+      if (!version_ok_q) begin
+        reached = 1'b1;
+        need_end = payload_offset + IpMinHeaderBytes;
+        verdict_ip_error = 1'b1;
+      end else if (sum_done_q) begin
+        need_end = udp_offset_q;
+        if (!sum_ok || fragment_q) begin
+          reached = 1'b1;
+          verdict_ip_error = 1'b1;
+        end else if (protocol_q != ProtocolUdp) begin
+          reached = 1'b1;
+        end else if (port_seen_q) begin
+          reached = 1'b1;
+          need_end = udp_offset_q + UdpHeaderBytes;
+          verdict_udp = (port_q == PortEvent) || (port_q == PortGeneral);
+          verdict_ptp = verdict_udp;
+        end
+      end
+    end
+  end
+
+  assign present = reached && (bytes_q >= need_end + FcsBytes);
+  assign settled = ended_q || present;
+
+  always_comb begin
+    info = '0;
+    info.done = settled;
+    info.truncated = ended_q && !present;
+    info.ptp = settled && present && verdict_ptp;
+    info.udp = settled && present && verdict_udp;
+    info.event_port = settled && present && verdict_udp && (port_q == PortEvent);
+    info.ip_error = settled && present && verdict_ip_error;
+    info.vlan_tags = tags_q;
+    info.ptp_offset = ptp_offset_q;
+    info.udp_csum_offset = udp_csum_offset_q;
+  end
+
+`ifndef SYNTHESIS
+  /* verilator lint_off SYNCASYNCNET */
+  a_done_at_end :
+  assert property (@(posedge clk) disable iff (!rst_n) ended_q |-> info.done);
+
+  a_done_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) info.done && !take |=> info.done);
+
+  a_one_verdict :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({info.ptp, info.ip_error, info.truncated}));
+
+  a_ptp_offset_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) info.ptp |-> info.ptp_offset[1:0] == 2'd2);
+
+  a_keep_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) take && !beat.last |-> beat.keep == '1);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule
