@@ -269,7 +269,8 @@ Registers that feed the record (domain table, rate ratios, port mode and calibra
 received. A write that lands while a frame is received may give that frame either the old or the new value. The order
 is free.
 
-The ingress FIFO absorbs backpressure from the fabric. When it cannot take a beat, the frame in progress is cut. Its
+The ingress FIFO absorbs backpressure from the fabric. It holds 48 beats of up to 6 frames, which covers the wait for
+the tracker at line rate and short pauses of the fabric. The fabric must accept at line rate on average. When it cannot take a beat, the frame in progress is cut. Its
 last beat already written becomes its last beat, carrying a record of class Overflow, and the rest of the frame is
 dropped. A frame that arrives while the FIFO has no room to start it is dropped whole. Each cut or dropped frame
 advances ``rx_overflow``. Frames that are not cut leave unchanged and in order.
