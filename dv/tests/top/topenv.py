@@ -1,0 +1,1078 @@
+"""Testbench around gi_top_tb: MAC, fabric and APB models with the scoreboard."""
+
+import copy
+import logging
+import os
+import random
+from collections import defaultdict, deque
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, Event, FallingEdge, Lock, ReadOnly, Timer, with_timeout
+from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+
+import engine
+import regs
+from engine import (
+    BYTE_TIME,
+    COUNTERS,
+    CYCLE_TIME,
+    NUM_PORTS,
+    READY_LATENCY,
+    SUBNS_MAX,
+    SUBNS_TIME,
+    WIRE_GAP_BYTES,
+    Cls,
+    Config,
+    PhcModel,
+)
+from frames import FrameSpec, crc, fcs_of, fcs_ok, ptp_message, to_beats
+
+CLOCK_PS = 2352
+RECORD_FIELDS_PTP = tuple(n for n in engine.RECORD_FIELDS if n not in ("handle_gen", "handle_index"))
+
+
+def seed(default: int) -> int:
+    return int(os.environ.get("GI_SEED", default))
+
+
+def resolved(handle):
+    """Integer value of a handle, or None when it holds X or Z."""
+    value = handle.value
+    if not value.is_resolvable:
+        return None
+    return int(value)
+
+
+def bits(text: str, low: int, width: int):
+    """Field of a binary string (MSB first), or None when it holds X or Z."""
+    end = len(text) - low
+    field = text[end - width : end]
+    if field.strip("01"):
+        return None
+    return int(field, 2)
+
+
+def lanes(value: int, keep: int) -> bytes:
+    return bytes((value >> (8 * lane)) & 0xFF for lane in range(8) if keep >> lane & 1)
+
+
+class TestFailure(AssertionError):
+    pass
+
+
+# MAC receive
+
+
+@dataclass
+class RxFrame:
+    port: int
+    frame: bytes
+    lane: int = 0
+    error_beat: int | None = None
+    sof_time: int = 0
+    tag_cycle: int = 0
+    subns: int = 0
+    delivery: int = 0
+    age: int | None = None
+    at_ready: bool = False
+    beats: list = field(default_factory=list)
+
+
+class MacRx:
+    """Receive MACs: wire-paced frames, delivered some cycles after their tagged SOF."""
+
+    def __init__(self, env):
+        self.env = env
+        self.queue = [deque() for _ in range(NUM_PORTS)]
+        self.active = [None] * NUM_PORTS
+        self.position = [0] * NUM_PORTS
+        self.wire_free = [0] * NUM_PORTS
+        self.last_delivery = [-1] * NUM_PORTS
+        self.bubble = 0.0
+        self.delay = (1, 4)
+        self.written = {}
+        self.sent = 0
+
+    def send(self, port, frame, lane=0, gap_bytes=0, error_beat=None, age=None, at_ready=False, first_beat=None):
+        """Queue a frame; its SOF crosses when the wire allows, gap_bytes later."""
+        env = self.env
+        item = RxFrame(port, bytes(frame), lane, error_beat, age=age, at_ready=at_ready)
+        item.beats = to_beats(item.frame, lane)
+        if at_ready:
+            self.queue[port].append(item)
+            return item
+        if first_beat is not None:
+            item.delivery = first_beat
+            item.tag_cycle = first_beat - (2 if age is None else age)
+            item.subns = env.rng.randint(0, SUBNS_MAX)
+            if first_beat <= self.last_delivery[port] or first_beat <= (env.cycle or 0):
+                raise TestFailure(f"port {port}: first beat in cycle {first_beat} cannot be scheduled")
+            self.last_delivery[port] = first_beat + len(item.beats)
+            self.wire_free[port] = item.tag_cycle * CYCLE_TIME + (len(frame) + WIRE_GAP_BYTES) * BYTE_TIME
+            self.queue[port].append(item)
+            return item
+        now = ((env.cycle or 0) + 2) * CYCLE_TIME
+        start = max(self.wire_free[port], now) + gap_bytes * BYTE_TIME + env.rng.randrange(SUBNS_TIME * 64)
+        self.wire_free[port] = start + (len(frame) + WIRE_GAP_BYTES) * BYTE_TIME
+        item.sof_time = start
+        item.tag_cycle = start // CYCLE_TIME
+        item.subns = (start - item.tag_cycle * CYCLE_TIME) // SUBNS_TIME
+        low, high = self.delay
+        item.delivery = max(item.tag_cycle + env.rng.randint(low, high), self.last_delivery[port] + 1)
+        if age is not None:
+            item.delivery = max(item.delivery, item.tag_cycle + age)
+            item.tag_cycle = item.delivery - age
+        self.last_delivery[port] = item.delivery + len(item.beats)
+        self.queue[port].append(item)
+        return item
+
+    def idle(self):
+        return not any(self.queue) and not any(self.active)
+
+    def abort(self):
+        for port in range(NUM_PORTS):
+            if self.active[port] is not None:
+                self.env.log.info("port %d: receive frame cut by reset", port)
+            self.active[port] = None
+            self.queue[port].clear()
+            self.wire_free[port] = 0
+            self.last_delivery[port] = -1
+
+    def drive(self, n):
+        valid = data = keep = last = error = cycles = subns = 0
+        for port in range(NUM_PORTS):
+            item = self.active[port]
+            if item is None and self.queue[port]:
+                head = self.queue[port][0]
+                if head.at_ready and n is not None:
+                    head.tag_cycle = n
+                    head.subns = self.env.rng.randint(0, SUBNS_MAX)
+                    head.delivery = n
+                    head.at_ready = False
+                    self.wire_free[port] = n * CYCLE_TIME + (len(head.frame) + WIRE_GAP_BYTES) * BYTE_TIME
+                    self.last_delivery[port] = n + len(head.beats)
+                if not head.at_ready and n is not None and head.delivery <= n:
+                    self.queue[port].popleft()
+                    if head.tag_cycle < 0:
+                        self.env.log.info("port %d: frame started before the engine was ready, dropped", port)
+                    else:
+                        item = head
+                        self.active[port] = item
+                        self.position[port] = 0
+                        self.env.sb.rx_started(item, n)
+                        self.sent += 1
+            if item is None:
+                continue
+            index = self.position[port]
+            if 0 < index and self.env.rng.random() < self.bubble:
+                continue
+            value, lane_keep, is_last = item.beats[index]
+            valid |= 1 << port
+            data |= value << (64 * port)
+            keep |= lane_keep << (8 * port)
+            last |= int(is_last) << port
+            error |= int(item.error_beat == index) << port
+            if index == 0:
+                cycles |= (item.tag_cycle & 0xFF) << (8 * port)
+                subns |= item.subns << (10 * port)
+            self.position[port] = index + 1
+            if is_last:
+                self.active[port] = None
+        dut = self.env.dut
+        for name, value in (
+            ("mac_rx_tvalid", valid),
+            ("mac_rx_tdata", data),
+            ("mac_rx_tkeep", keep),
+            ("mac_rx_tlast", last),
+            ("mac_rx_terror", error),
+            ("mac_rx_sof_cycle", cycles),
+            ("mac_rx_sof_subns", subns),
+        ):
+            if self.written.get(name) != value:
+                getattr(dut, name).value = value
+                self.written[name] = value
+
+
+# MAC transmit
+
+
+@dataclass
+class TxFrame:
+    port: int
+    data: bytearray
+    slot: int
+    subns: int
+    cross: int
+    slack: int | None = None
+
+
+class MacTx:
+    """Transmit MACs: slot grants with ready latency, wire-rule checks on every SOF."""
+
+    def __init__(self, env):
+        self.env = env
+        self.rl = READY_LATENCY
+        self.enabled = False
+        self.grants = [dict() for _ in range(NUM_PORTS)]
+        self.bucket = [0] * NUM_PORTS
+        self.withhold = 0.0
+        self.frame = [None] * NUM_PORTS
+        self.last_cross = [None] * NUM_PORTS
+        self.sof_log = [[] for _ in range(NUM_PORTS)]
+        self.lockstep = False
+        self.history = [dict() for _ in range(NUM_PORTS)]
+        self.written = {}
+
+    def abort(self):
+        for port in range(NUM_PORTS):
+            if self.frame[port] is not None:
+                self.env.log.info("port %d: transmit frame cut by reset", port)
+            self.frame[port] = None
+            self.grants[port].clear()
+            self.last_cross[port] = None
+
+    def drive(self, n):
+        ready = 0
+        subns = 0
+        if n is not None and self.enabled:
+            rng = self.env.rng
+            withheld = rng.random() < self.withhold
+            shared = rng.randint(0, SUBNS_MAX)
+            for port in range(NUM_PORTS):
+                self.bucket[port] = max(0, self.bucket[port] - CYCLE_TIME)
+                if self.bucket[port] > 2 * 8 * BYTE_TIME:
+                    continue
+                if self.lockstep:
+                    if withheld:
+                        continue
+                    offset = shared
+                else:
+                    if rng.random() < self.withhold:
+                        continue
+                    offset = rng.randint(0, SUBNS_MAX)
+                self.bucket[port] += 8 * BYTE_TIME
+                self.grants[port][n] = offset
+                self.history[port][n + self.rl] = offset
+                ready |= 1 << port
+                subns |= offset << (10 * port)
+        dut = self.env.dut
+        if self.written.get("ready") != ready:
+            dut.mac_tx_tready.value = ready
+            self.written["ready"] = ready
+        if self.written.get("subns") != subns:
+            dut.mac_tx_slot_subns.value = subns
+            self.written["subns"] = subns
+
+    def sample(self, n):
+        env = self.env
+        valid = resolved(env.dut.mac_tx_tvalid)
+        if valid is None:
+            env.error(f"cycle {n}: mac_tx_tvalid is unknown")
+            return
+        if n is None:
+            if valid:
+                env.error("mac_tx_tvalid high while engine_ready is low")
+            return
+        data = keep = last = None
+        for port in range(NUM_PORTS):
+            grant = self.grants[port].pop(n - self.rl, None)
+            beat = valid >> port & 1
+            current = self.frame[port]
+            if not beat:
+                if current is not None and grant is not None:
+                    env.error(f"port {port} cycle {n}: granted slot inside a frame left empty")
+                continue
+            if grant is None:
+                env.error(f"port {port} cycle {n}: beat in a slot that was not granted")
+            if data is None:
+                data = str(env.dut.mac_tx_tdata.value)
+                keep = str(env.dut.mac_tx_tkeep.value)
+                last = str(env.dut.mac_tx_tlast.value)
+            beat_keep = bits(keep, 8 * port, 8)
+            beat_data = bits(data, 64 * port, 64)
+            beat_last = bits(last, port, 1)
+            if None in (beat_data, beat_keep, beat_last):
+                env.error(f"port {port} cycle {n}: unknown tdata, tkeep or tlast on a transmit beat")
+                self.frame[port] = None
+                continue
+            if beat_keep == 0 or beat_keep & (beat_keep + 1):
+                env.error(f"port {port} cycle {n}: keep {beat_keep:#04x} is not contiguous from lane 0")
+            if not beat_last and beat_keep != 0xFF:
+                env.error(f"port {port} cycle {n}: keep {beat_keep:#04x} on a beat that is not last")
+            if current is None:
+                offset = grant if grant is not None else 0
+                cross = n * CYCLE_TIME + offset * SUBNS_TIME
+                slack = self.check_wire(port, n, cross)
+                current = TxFrame(port, bytearray(), n, offset, cross)
+                current.slack = slack
+                self.frame[port] = current
+            current.data += lanes(beat_data, beat_keep)
+            if beat_last:
+                self.frame[port] = None
+                self.last_cross[port] = (current.cross, len(current.data))
+                self.sof_log[port].append((current.slot, current.subns, current.slack, len(current.data)))
+                env.sb.tx_frame(current)
+        for port in range(NUM_PORTS):
+            for stale in [cycle for cycle in self.grants[port] if cycle < n - self.rl]:
+                del self.grants[port][stale]
+        if n % 4096 == 0:
+            for history in self.history:
+                for stale in [slot for slot in history if slot < n - 16384]:
+                    del history[stale]
+
+    def check_wire(self, port, n, cross):
+        """Slack of a SOF against the wire rule, in time units (None for a first frame)."""
+        previous = self.last_cross[port]
+        if previous is None:
+            return None
+        earliest = previous[0] + (previous[1] + WIRE_GAP_BYTES) * BYTE_TIME
+        if cross < earliest:
+            self.env.error(
+                f"port {port} slot {n}: SOF crosses {(earliest - cross) / engine.TIME_UNIT_PER_NS:.3f} ns "
+                "before the previous frame's gap and preamble end"
+            )
+        return cross - earliest
+
+
+# Fabric
+
+
+@dataclass
+class Queued:
+    ready: int
+    frame: bytes
+    record: engine.Record | None
+    meta: int | None
+    generation: int
+
+
+class Fabric:
+    """Switch fabric: takes every ingress frame, echoes its record as egress metadata."""
+
+    def __init__(self, env):
+        self.env = env
+        dut = env.dut
+        self.sinks = []
+        self.sources = []
+        for port in range(NUM_PORTS):
+            sink = AxiStreamSink(
+                AxiStreamBus.from_prefix(dut, f"fab_rx{port}"), dut.clk, dut.engine_ready, reset_active_level=False
+            )
+            source = AxiStreamSource(
+                AxiStreamBus.from_prefix(dut, f"fab_tx{port}"), dut.clk, dut.rst_n, reset_active_level=False
+            )
+            sink.log.setLevel(logging.WARNING)
+            source.log.setLevel(logging.WARNING)
+            self.sinks.append(sink)
+            self.sources.append(source)
+        self.queues = [deque() for _ in range(NUM_PORTS)]
+        self.wake = [Event() for _ in range(NUM_PORTS)]
+        self.last_ready = [0] * NUM_PORTS
+        self.queue_delay = (0, 0)
+        self.routes = {port: 1 << (port ^ 1) for port in range(NUM_PORTS)}
+        self.route = None
+        self.retag = 0.0
+        self.hold_egress = False
+        self.corrupt_fcs = 0.0
+        self.generation = 0
+        self.in_flight = 0
+        self.received = 0
+
+    def start(self):
+        for port in range(NUM_PORTS):
+            cocotb.start_soon(self._ingress(port))
+            cocotb.start_soon(self._egress(port))
+
+    def backpressure(self, probability, burst=1, ports=range(NUM_PORTS)):
+        rng = random.Random(self.env.rng.random())
+
+        def pattern():
+            while True:
+                paused = rng.random() < probability
+                for _ in range(burst if paused else 1):
+                    yield paused
+
+        for port in ports:
+            self.sinks[port].set_pause_generator(pattern())
+
+    def hold(self, port, paused):
+        sink = self.sinks[port]
+        sink.clear_pause_generator()
+        sink.pause = paused
+
+    def reset(self):
+        self.generation += 1
+        for port in range(NUM_PORTS):
+            self.queues[port].clear()
+            self.sources[port].clear()
+            self.last_ready[port] = 0
+        self.in_flight = 0
+
+    def idle(self):
+        return (
+            self.in_flight == 0
+            and not any(self.queues)
+            and all(source.idle() for source in self.sources)
+            and all(sink.empty() for sink in self.sinks)
+        )
+
+    async def _ingress(self, port):
+        sink = self.sinks[port]
+        while True:
+            frame = await sink.recv()
+            generation = self.generation
+            data = bytes(frame.tdata)
+            raw = frame.tuser[-1] if isinstance(frame.tuser, list) else frame.tuser
+            self.received += 1
+            record = self.env.sb.fabric_received(port, data, raw)
+            if record is None or record.action == engine.DISCARD:
+                continue
+            mask = self.route(port, record, data) if self.route else self.routes.get(port, 0)
+            for dest in range(NUM_PORTS):
+                if mask >> dest & 1:
+                    self.push(dest, data, record, (raw << NUM_PORTS) | mask, generation)
+
+    def push(self, dest, data, record, meta, generation=None):
+        """Queue a frame toward an egress port; meta None sends it without metadata."""
+        env = self.env
+        if generation is None:
+            generation = self.generation
+        if generation != self.generation:
+            return
+        now = env.cycle if env.cycle is not None else 0
+        low, high = self.queue_delay
+        ready = max(self.last_ready[dest], now + env.rng.randint(low, high))
+        self.last_ready[dest] = ready
+        if record is not None and record.cls == Cls.PTP and env.rng.random() < self.retag:
+            data = retagged(data, env.rng)
+        if env.rng.random() < self.corrupt_fcs:
+            data = data[:-1] + bytes([data[-1] ^ 0x81])
+        self.queues[dest].append(Queued(ready, data, record, meta, generation))
+        self.in_flight += 1
+        self.wake[dest].set()
+
+    async def _egress(self, port):
+        source = self.sources[port]
+        queue = self.queues[port]
+        while True:
+            if not queue:
+                self.wake[port].clear()
+                await self.wake[port].wait()
+                continue
+            item = queue[0]
+            env = self.env
+            if env.cycle is None or env.cycle < item.ready or self.hold_egress:
+                await ClockCycles(env.dut.clk, 1)
+                continue
+            queue.popleft()
+            self.in_flight -= 1
+            if item.generation != self.generation:
+                continue
+            self.env.sb.fabric_sent(port, item.frame, item.record)
+            meta = 0 if item.meta is None else (1 << engine.META_BITS) | item.meta
+            first = min(8, len(item.frame))
+            tuser = [meta] * first + [0] * (len(item.frame) - first)
+            source.send_nowait(AxiStreamFrame(item.frame, tuser=tuser))
+
+    def send_raw(self, port, data, meta):
+        """Present beats straight to the source, outside the scoreboard."""
+        first = min(8, len(data))
+        tuser = [meta] * first + [0] * (len(data) - first)
+        self.sources[port].send_nowait(AxiStreamFrame(data, tuser=tuser))
+
+
+def retagged(frame: bytes, rng) -> bytes:
+    """Add or remove one VLAN tag, as a fabric may, and refresh the FCS if it was good."""
+    body = bytearray(frame[:-4])
+    good = fcs_ok(frame)
+    ethertype = (body[12] << 8) | body[13]
+    if ethertype in (0x8100, 0x88A8):
+        del body[12:16]
+    else:
+        body[12:12] = bytes([0x81, 0x00, 0x00, rng.randint(1, 255)])
+    if len(body) < 60:
+        body += bytes(60 - len(body))
+    fcs = crc(bytes(body)) if good else fcs_of(frame)
+    return bytes(body) + fcs.to_bytes(4, "little")
+
+
+# APB
+
+
+class Apb:
+    def __init__(self, env):
+        self.env = env
+        self.lock = Lock()
+        dut = env.dut
+        for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot"):
+            getattr(dut, name).value = 0
+
+    async def access(self, address, write=False, data=0, strb=0xF, limit=64, at=None):
+        """One APB4 transfer, optionally with its access phase in cycle at; returns (read data, slverr, access cycle)."""
+        dut = self.env.dut
+        async with self.lock:
+            await FallingEdge(dut.clk)
+            if at is not None:
+                await Timer(1, "ps")
+                while self.env.cycle is None or self.env.cycle < at - 1:
+                    await FallingEdge(dut.clk)
+                    await Timer(1, "ps")
+                if self.env.cycle != at - 1:
+                    raise TestFailure(f"APB access for cycle {at} asked for too late (now {self.env.cycle})")
+            dut.psel.value = 1
+            dut.penable.value = 0
+            dut.pwrite.value = int(write)
+            dut.paddr.value = address
+            dut.pwdata.value = data & 0xFFFF_FFFF
+            dut.pstrb.value = strb if write else 0
+            dut.pprot.value = self.env.rng.randrange(8)
+            await FallingEdge(dut.clk)
+            dut.penable.value = 1
+            for _ in range(limit):
+                await ReadOnly()
+                ready = resolved(dut.pready)
+                if ready:
+                    rdata = resolved(dut.prdata)
+                    slverr = resolved(dut.pslverr)
+                    cycle = self.env.cycle
+                    break
+                await FallingEdge(dut.clk)
+            else:
+                raise TestFailure(f"APB access to {address:#05x} not completed in {limit} cycles")
+            await FallingEdge(dut.clk)
+            dut.psel.value = 0
+            dut.penable.value = 0
+        if rdata is None or slverr is None:
+            raise TestFailure(f"APB access to {address:#05x}: unknown prdata or pslverr")
+        return rdata, slverr, cycle
+
+
+# Scoreboard
+
+
+@dataclass
+class Expected:
+    item: RxFrame
+    result: engine.Ingress
+    first_cycle: int
+    cfg_version: int
+
+
+@dataclass
+class Outgoing:
+    frame: bytes
+    record: engine.Record | None
+    sent_cycle: int
+
+
+class Scoreboard:
+    def __init__(self, env):
+        self.env = env
+        self.rx = [deque() for _ in range(NUM_PORTS)]
+        self.tx = [deque() for _ in range(NUM_PORTS)]
+        self.allow_overflow = set()
+        self.outcomes = [[] for _ in range(NUM_PORTS)]
+        self.overflow_cut = [0] * NUM_PORTS
+        self.overflow_dropped = [0] * NUM_PORTS
+        self.discarded = [0] * NUM_PORTS
+        self.forwarded = 0
+        self.checked = [defaultdict(int) for _ in range(NUM_PORTS)]
+        self.corrections = []
+
+    def flush(self):
+        for port in range(NUM_PORTS):
+            self.rx[port].clear()
+            self.tx[port].clear()
+
+    def idle(self):
+        return not any(self.rx) and not any(self.tx)
+
+    def rx_started(self, item: RxFrame, n: int):
+        env = self.env
+        age = n - item.tag_cycle
+        result = engine.ingress(item.frame, item.port, item.error_beat is not None, age, item.tag_cycle, item.subns, env.cfg)
+        item.age = age
+        self.rx[item.port].append(Expected(item, result, n, env.cfg_version))
+
+    def fabric_received(self, port, data, raw):
+        env = self.env
+        record = engine.unpack_record(raw)
+        queue = self.rx[port]
+        while queue:
+            head = queue[0]
+            expected = head.result
+            if data == head.item.frame and record.cls != Cls.OVERFLOW:
+                queue.popleft()
+                self.outcomes[port].append(("whole", len(data)))
+                problems = self.record_problems(record, expected.record)
+                if problems and head.cfg_version != env.cfg_version:
+                    # A register written while the frame came in may give it the old or the new value
+                    item = head.item
+                    later = engine.ingress(item.frame, port, item.error_beat is not None, item.age, item.tag_cycle, item.subns, env.cfg)
+                    if not self.record_problems(record, later.record):
+                        expected, problems = later, []
+                if problems:
+                    env.error(f"port {port}: ingress record differs: " + "; ".join(problems))
+                env.count(port, engine.ingress_counters(expected.cls, expected.stamp_missing))
+                self.forwarded += 1
+                self.checked[port][Cls(expected.cls).name] += 1
+                return record
+            if port in self.allow_overflow and record.cls == Cls.OVERFLOW and head.item.frame.startswith(data):
+                queue.popleft()
+                self.outcomes[port].append(("cut", len(data)))
+                self.overflow_cut[port] += 1
+                env.count(port, {"rx_overflow": 1})
+                if record.port != port:
+                    env.error(f"port {port}: overflow record names port {record.port}")
+                return record
+            if port in self.allow_overflow:
+                queue.popleft()
+                self.outcomes[port].append(("dropped", 0))
+                self.overflow_dropped[port] += 1
+                env.count(port, {"rx_overflow": 1})
+                continue
+            env.error(
+                f"port {port}: fabric frame of {len(data)} bytes (class {record.cls}) is not the next "
+                f"received frame ({len(head.item.frame)} bytes)\n  seen     {data.hex()}\n  expected {head.item.frame.hex()}"
+            )
+            queue.popleft()
+            return None
+        env.error(f"port {port}: unexpected fabric frame {data.hex()}")
+        return None
+
+    def record_problems(self, seen, expected):
+        if expected.cls == Cls.PTP:
+            names = [n for n in RECORD_FIELDS_PTP if n != "stamp" or expected.stamp_valid]
+        else:
+            names = list(engine.RECORD_FIELDS_OTHER)
+        return engine.record_diff(seen, expected, names)
+
+    def fabric_sent(self, port, data, record):
+        env = self.env
+        self.tx[port].append(Outgoing(data, record, env.cycle or 0))
+
+    def tx_frame(self, frame: TxFrame):
+        env = self.env
+        port = frame.port
+        queue = self.tx[port]
+        data = bytes(frame.data)
+        eg_stamp = engine.egress_stamp(frame.slot, frame.subns, env.cfg.ports[port])
+        while queue:
+            head = queue.popleft()
+            expected = engine.egress(head.frame, head.record, port, eg_stamp)
+            if data == expected.frame:
+                break
+            if env.link_was_down(port, head.sent_cycle):
+                self.discarded[port] += 1
+                env.count(port, {"tx_link_down_discard": 1})
+                continue
+            env.error(describe_mismatch(port, frame, data, expected, head))
+            return
+        else:
+            env.error(f"port {port}: unexpected frame on the MAC {data.hex()}")
+            return
+        env.count(port, expected.counts)
+        self.checked[port][expected.action] += 1
+        if expected.action != engine.POISON and fcs_ok(head.frame) and not fcs_ok(data):
+            env.error(f"port {port}: frame fails the FCS check")
+        if expected.action in (engine.CORRECT,):
+            self.corrections.append((port, frame.slot, expected.residence, expected.value, expected.exact))
+        self.env.tx_done += 1
+
+    def finish_discards(self):
+        for port in range(NUM_PORTS):
+            while self.tx[port] and self.env.link_was_down(port, self.tx[port][0].sent_cycle):
+                self.tx[port].popleft()
+                self.discarded[port] += 1
+                self.env.count(port, {"tx_link_down_discard": 1})
+            if port in self.allow_overflow:
+                while self.rx[port]:
+                    self.rx[port].popleft()
+                    self.outcomes[port].append(("dropped", 0))
+                    self.overflow_dropped[port] += 1
+                    self.env.count(port, {"rx_overflow": 1})
+
+
+def describe_mismatch(port, frame, data, expected, head):
+    lines = [f"port {port} slot {frame.slot} offset {frame.subns}: frame differs from the model ({expected.action})"]
+    if len(data) != len(expected.frame):
+        lines.append(f"  length {len(data)}, expected {len(expected.frame)}")
+    diffs = [i for i in range(min(len(data), len(expected.frame))) if data[i] != expected.frame[i]]
+    if diffs:
+        lines.append(f"  bytes differ at {diffs[:16]}")
+    if expected.action in (engine.CORRECT, engine.POISON):
+        lines.append(f"  residence {expected.residence}, expected correctionField {expected.value:#x}")
+    lines.append(f"  seen     {data.hex()}")
+    lines.append(f"  expected {expected.frame.hex()}")
+    lines.append(f"  input    {head.frame.hex()}")
+    return "\n".join(lines)
+
+
+# Environment
+
+
+class TopEnv:
+    def __init__(self, dut, seed_value: int):
+        self.dut = dut
+        self.log = logging.getLogger("cocotb.topenv")
+        self.rng = random.Random(seed_value)
+        self.cfg = Config()
+        self.cfg_version = 0
+        self.phc = PhcModel()
+        self.cycle = None
+        self.ticks = 0
+        self.errors = []
+        self.expected_counts = [defaultdict(int) for _ in range(NUM_PORTS)]
+        self.mac_rx = MacRx(self)
+        self.mac_tx = MacTx(self)
+        self.sb = Scoreboard(self)
+        self.fabric = None
+        self.apb = Apb(self)
+        self.link = (1 << NUM_PORTS) - 1
+        self.link_history = [[] for _ in range(NUM_PORTS)]
+        self.captures = 0
+        self.pps_rises = []
+        self.irq_trace = {}
+        self.pps_high = {}
+        self.pps_level = False
+        self.watch_irq = False
+        self.reset_release = None
+        self.sequence = 0
+        self.tx_done = 0
+        self.step_sec = 0
+        self.step_ns = 0
+        self.slew_word = 0
+        self.reset_count = 0
+
+    # Bring-up
+
+    async def start(self):
+        dut = self.dut
+        dut.clk.value = 0
+
+        # A falling edge on rst_n before the first clock edge, so that asynchronous resets act on every start state
+        dut.rst_n.value = 1
+        await Timer(1, "ps")
+        dut.rst_n.value = 0
+        for name in (
+            "mac_rx_tvalid",
+            "mac_rx_tdata",
+            "mac_rx_tkeep",
+            "mac_rx_tlast",
+            "mac_rx_terror",
+            "mac_rx_sof_cycle",
+            "mac_rx_sof_subns",
+            "mac_tx_tready",
+            "mac_tx_slot_subns",
+            "capture_in",
+        ):
+            getattr(dut, name).value = 0
+        dut.link_up.value = self.link
+        for port in range(NUM_PORTS):
+            getattr(dut, f"fab_tx{port}_tvalid").value = 0
+            getattr(dut, f"fab_rx{port}_tready").value = 0
+        await Timer(CLOCK_PS // 2, "ps")
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
+        await ClockCycles(dut.clk, 3)
+        self.fabric = Fabric(self)
+        self.fabric.start()
+        cocotb.start_soon(self._run())
+        await ClockCycles(dut.clk, 3)
+        await self.release_reset()
+        await self.read_params()
+
+    async def release_reset(self, limit=32):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+        self.reset_release = self.ticks
+        for _ in range(limit):
+            await FallingEdge(dut.clk)
+            if self.cycle is not None:
+                return
+        raise TestFailure(f"engine_ready did not rise within {limit} cycles of reset release")
+
+    async def assert_reset(self, cycles=4):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, cycles)
+
+    async def read_params(self):
+        value, slverr, _ = await self.apb.access(regs.PARAMS)
+        rl = value >> 16 & 0xFF
+        if slverr or value != engine.PARAMS_RESET:
+            self.error(f"PARAMS reads {value:#010x} (slverr {slverr}), expected {engine.PARAMS_RESET:#010x}")
+        if rl != READY_LATENCY:
+            raise TestFailure(f"PARAMS.rl is {rl}, the package constant gives {READY_LATENCY}")
+        self.mac_tx.rl = rl
+        self.mac_tx.enabled = True
+
+    # Cycle loop
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.ticks += 1
+            ready = resolved(dut.engine_ready)
+            if ready is None:
+                if self.reset_release is not None:
+                    self.error("engine_ready is unknown after reset release")
+                ready = 0
+            if ready and self.cycle is None:
+                self.cycle = 0
+            elif ready:
+                self.cycle += 1
+            elif self.cycle is not None:
+                self.on_reset()
+            n = self.cycle
+            self.mac_rx.drive(n)
+            self.mac_tx.drive(n)
+            await ReadOnly()
+            if n is not None and not resolved(dut.engine_ready):
+                self.on_reset()
+                continue
+            self.mac_tx.sample(n)
+            self.sample_misc(n)
+
+    def on_reset(self):
+        self.log.info("engine_ready fell at tick %d", self.ticks)
+        self.cycle = None
+        self.reset_count += 1
+        self.mac_rx.abort()
+        self.mac_tx.abort()
+        self.fabric.reset()
+        self.sb.flush()
+        self.expected_counts = [defaultdict(int) for _ in range(NUM_PORTS)]
+        self.phc = PhcModel(self.mac_tx.rl)
+        self.cfg = Config()
+        self.step_sec = self.step_ns = self.slew_word = 0
+
+    def sample_misc(self, n):
+        dut = self.dut
+        if n is None:
+            if self.reset_release is None:
+                return
+            for name in ("fab_tx0_tready", "pready"):
+                if resolved(getattr(dut, name)):
+                    self.error(f"{name} high while engine_ready is low")
+            for port in range(NUM_PORTS):
+                if resolved(getattr(dut, f"fab_rx{port}_tvalid")) or resolved(getattr(dut, f"fab_tx{port}_tready")):
+                    self.error(f"port {port}: fabric handshake active while engine_ready is low")
+            return
+        count = resolved(dut.cycle_count)
+        if count != n % 256:
+            self.error(f"cycle {n}: cycle_count reads {count}, expected {n % 256}")
+        pps = resolved(dut.pps_out)
+        if pps is None:
+            self.error(f"cycle {n}: pps_out is unknown")
+        elif pps and not self.pps_level:
+            self.pps_rises.append(n)
+        self.pps_level = bool(pps)
+        if self.watch_irq:
+            self.irq_trace[n] = resolved(dut.irq)
+            self.pps_high[n] = bool(pps)
+        if n == 0:
+            self.check_known()
+
+    def check_known(self):
+        dut = self.dut
+        names = ["mac_tx_tvalid", "pready", "pps_out", "irq", "cycle_count"]
+        names += [f"fab_rx{port}_tvalid" for port in range(NUM_PORTS)]
+        names += [f"fab_tx{port}_tready" for port in range(NUM_PORTS)]
+        unknown = [name for name in names if resolved(getattr(dut, name)) is None]
+        if unknown:
+            raise TestFailure("control outputs unknown in cycle 0: " + ", ".join(unknown))
+
+    # Reporting
+
+    def error(self, message):
+        self.log.error(message)
+        self.errors.append(message)
+        if len(self.errors) >= 20:
+            raise TestFailure(f"{len(self.errors)} errors, first: {self.errors[0]}")
+
+    def count(self, port, counts):
+        for name, value in counts.items():
+            self.expected_counts[port][name] += value
+
+    # Registers
+
+    async def read(self, address):
+        value, slverr, _ = await self.apb.access(address)
+        if slverr:
+            self.error(f"read of {address:#05x} answered with PSLVERR")
+        return value
+
+    async def write(self, address, value, expect_error=False):
+        _, slverr, cycle = await self.apb.access(address, write=True, data=value)
+        self.log.info("write %#05x <- %#x in cycle %s", address, value & 0xFFFF_FFFF, cycle)
+        if bool(slverr) != expect_error:
+            self.error(f"write of {value:#x} to {address:#05x}: PSLVERR {slverr}, expected {int(expect_error)}")
+        if not slverr:
+            self.mirror(address, value & 0xFFFF_FFFF, cycle)
+        return cycle
+
+    def mirror(self, address, value, cycle):
+        cfg = self.cfg
+        if 0x100 <= address < 0x300:
+            self.cfg = cfg = copy.deepcopy(cfg)
+            self.cfg_version += 1
+        if 0x100 <= address < 0x140:
+            domain = cfg.domains[(address - 0x100) >> 4]
+            offset = address & 0xF
+            if offset == 0x0:
+                domain.number = value & 0xFF
+                domain.valid = bool(value >> 31)
+            elif offset == 0x4:
+                domain.rr = (domain.rr & ~0xFFFF_FFFF) | value
+            elif offset == 0x8:
+                domain.rr = (domain.rr & 0xFFFF_FFFF) | ((value & 0x3FF) << 32)
+        elif 0x200 <= address < 0x300:
+            port = cfg.ports[(address - 0x200) >> 5]
+            offset = address & 0x1F
+            if offset == 0x0:
+                port.p2p = bool(value & 1)
+                port.two_step_responder = bool(value & 2)
+            elif offset == 0x4:
+                port.rx_latency = value
+            elif offset == 0x8:
+                port.tx_latency = value
+            elif offset == 0xC:
+                port.asymmetry = value - (1 << 32) if value >> 31 else value
+            elif offset == 0x10:
+                port.link_delay = value
+        elif 0x400 <= address < 0x800:
+            port = (address - 0x400) >> 7
+            index = (address & 0x7F) >> 2
+            if index < len(COUNTERS):
+                self.expected_counts[port][COUNTERS[index]] = 0
+        elif address == regs.PHC_FREQ:
+            self.phc.write_freq(cycle, value)
+        elif address == regs.PHC_SLEW_WORD:
+            self.slew_word = value
+        elif address == regs.PHC_SLEW_CYCLES:
+            self.phc.write_slew(cycle, self.slew_word, value)
+        elif address == regs.PHC_STEP_SEC_LO:
+            self.step_sec = (self.step_sec & ~0xFFFF_FFFF) | value
+        elif address == regs.PHC_STEP_SEC_HI:
+            self.step_sec = (self.step_sec & 0xFFFF_FFFF) | ((value & 0xFFFF) << 32)
+        elif address == regs.PHC_STEP_NS:
+            self.step_ns = value & 0x3FFF_FFFF
+        elif address == regs.PHC_CMD and value & 1:
+            self.phc.command_step(cycle, self.step_sec, self.step_ns)
+
+    async def set_domain(self, index, number, rr=1 << 40, valid=True):
+        await self.write(regs.domain_cfg(index), (int(valid) << 31) | number)
+        await self.write(regs.domain_rr_lo(index), rr & 0xFFFF_FFFF)
+        await self.write(regs.domain_rr_hi(index), rr >> 32)
+
+    async def set_port(self, port, p2p=False, rx_latency=0, tx_latency=0, asymmetry=0, link_delay=0):
+        await self.write(regs.port_mode(port), int(p2p))
+        await self.write(regs.rx_latency(port), rx_latency)
+        await self.write(regs.tx_latency(port), tx_latency)
+        await self.write(regs.asymmetry(port), asymmetry & 0xFFFF_FFFF)
+        await self.write(regs.link_delay(port), link_delay)
+
+    async def check_counters(self, ports=range(NUM_PORTS), skip=()):
+        for port in ports:
+            for index, name in enumerate(COUNTERS):
+                if name in skip:
+                    continue
+                value = await self.read(regs.counter(port, index))
+                expected = self.expected_counts[port][name]
+                if value != expected:
+                    self.error(f"port {port}: counter {name} reads {value}, expected {expected}")
+
+    async def clear_counters(self, ports=range(NUM_PORTS)):
+        for port in ports:
+            for index in range(len(COUNTERS)):
+                await self.write(regs.counter(port, index), 0)
+
+    # Traffic
+
+    def next_sequence(self):
+        self.sequence = (self.sequence + 1) & 0xFFFF
+        return self.sequence
+
+    def ptp_frame(self, port, msg_type=0, udp=False, vlans=(), ip_options=b"", domain=0, cf=0, flags=0, **spec):
+        ptp = ptp_message(
+            msg_type,
+            seq_id=self.next_sequence(),
+            domain=domain,
+            flags=flags,
+            cf=cf,
+            src_port_id=(0x0200_0000_0000_0000 << 16) | (port << 8) | self.rng.randrange(256),
+        )
+        vlan_ids = [self.rng.randint(1, 4094) for _ in range(vlans)] if isinstance(vlans, int) else list(vlans)
+        return FrameSpec(ptp=ptp, udp=udp, vlans=vlan_ids, ip_options=ip_options, **spec).build()
+
+    def plain_frame(self, length=64):
+        self.sequence += 1
+        payload = self.sequence.to_bytes(4, "big") + bytes(self.rng.randrange(256) for _ in range(length - 22))
+        return FrameSpec(payload=payload).build()
+
+    def set_link(self, port, up):
+        self.link_history[port].append((self.cycle or 0, bool(up)))
+        if up:
+            self.link |= 1 << port
+        else:
+            self.link &= ~(1 << port)
+        self.dut.link_up.value = self.link
+
+    def link_was_down(self, port, since):
+        """True if link_up of the port was low at any time from cycle since on."""
+        if not self.link >> port & 1:
+            return True
+        return any(cycle + 8 >= since and up for cycle, up in self.link_history[port])
+
+    async def wait_cycles(self, count):
+        await ClockCycles(self.dut.clk, count)
+
+    def idle(self):
+        return self.mac_rx.idle() and self.fabric.idle() and self.sb.idle() and not any(self.mac_tx.frame)
+
+    async def drain(self, limit=20000, settle=None):
+        """Run until every queued frame has come out, then a quiet period."""
+        settle = 2 * self.mac_tx.rl + 64 if settle is None else settle
+        quiet = 0
+        progress = None
+        for _ in range(limit):
+            if self.idle():
+                break
+            now = (self.tx_done, self.fabric.received, self.mac_rx.sent)
+            calm = now == progress and self.mac_rx.idle() and self.fabric.idle() and not any(self.mac_tx.frame)
+            quiet = quiet + 1 if calm else 0
+            progress = now
+            if quiet > settle:
+                self.sb.finish_discards()
+            await ClockCycles(self.dut.clk, 1)
+        else:
+            raise TestFailure(
+                f"traffic did not drain in {limit} cycles: receive pending {[len(q) for q in self.sb.rx]}, "
+                f"transmit pending {[len(q) for q in self.sb.tx]}, fabric idle {self.fabric.idle()}"
+            )
+        await ClockCycles(self.dut.clk, settle)
+        if not self.idle():
+            raise TestFailure("traffic appeared after the engine went quiet")
+
+    def finish(self):
+        if self.errors:
+            raise TestFailure(f"{len(self.errors)} errors, first: {self.errors[0]}")
+
+
+async def run(dut, body, seed_value, max_cycles):
+    """Bring the environment up and run body(env) under a cycle watchdog."""
+    env = TopEnv(dut, seed(seed_value))
+    env.log.info("seed %d, watchdog %d cycles", seed(seed_value), max_cycles)
+
+    async def whole():
+        await env.start()
+        await body(env)
+        env.finish()
+
+    await with_timeout(whole(), max_cycles * CLOCK_PS, "ps")
+    return env
