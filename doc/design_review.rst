@@ -31,13 +31,13 @@ First review
      - high
      - RL is derived from the pipeline depths in the package, and an assertion in the rewriter checks that every
        result arrives before its correctionField beat.
-     - ``top/test_line_rate``: untagged one-step Syncs launched on all 8 ports in one cycle, assertions on
+     - ``top/test_linerate.launch_all_ports_one_cycle``: untagged one-step Syncs launched on all 8 ports in one cycle, assertions on
    * - DR3
      - Past the first hop the neighbour rate ratio is not the grandmaster ratio, so residences scaled by it are wrong by
        the bridge's own offset.
      - high
      - rr is the grandmaster-to-local ratio of each domain, from a register or measured by the servo.
-     - register rr: ``top/test_one_step`` with rr away from 1; measured rr: pending (servo)
+     - register rr: ``top/test_pair.pair_calibrated`` and ``top/test_correction.rounding_ties`` with rr away from 1; measured rr: pending (servo)
    * - DR4
      - Two bridges of this die on one link never measure neighborRateRatio, because the responder is one-step only.
      - high
@@ -66,13 +66,13 @@ First review
      - high
      - The ingress record travels in band with the last beat, ``engine_ready`` tells the fabric and MACs, and the
        egress path resynchronizes on the first beat with metadata.
-     - ``top/test_reset``: reset in mid-traffic, then a frame and an APB access in the first cycle after release
+     - ``top/test_reset.reset_mid_traffic``: reset in mid-traffic, then a frame and an APB access in the first cycle after release
    * - DR9
      - A PHC step during open peer-delay exchanges and servo pairs gave wrong link delays and a second step.
      - high
      - Exchanges, pairs and windows that straddle a step are discarded. Residences no longer see steps at all, because
        they are measured on the free-running time.
-     - residence part: ``top/test_time`` (step inside a residence); peer delay and servo: pending
+     - residence part: ``top/test_residence_clock.step_inside``; peer delay and servo: pending
    * - DR10
      - A domain table rewrite between a Sync and its Follow_Up let a Follow_Up match another domain's Sync.
      - medium
@@ -97,14 +97,14 @@ Second review
      - high
      - Residences, peer-delay intervals and both rate ratios are measured on a free-running time base at the nominal
        increment. The steered PHC keeps the time of day and the servo offset.
-     - ``top/test_time``: a frequency change and a step of the PHC inside a residence leave the correction unchanged
+     - ``top/test_residence_clock``: a frequency change, a step and a seconds rollover of the PHC inside a residence leave the correction as the free-running time gives it
    * - SR2
      - Slots were granted before the MAC knew where the previous frame's gap and preamble would fall, so a short frame
        could be placed in a slot whose promised crossing time the wire could not meet.
      - high
      - The egress path keeps its own account of the wire (bytes, gap and preamble at 25 Gb/s, rounded toward a later
        start) and places a start of frame only where the promised crossing time is free.
-     - ``top/test_line_rate``: back-to-back short frames with the MAC model checking every start against the wire rule
+     - ``top/test_linerate.back_to_back_short_frames``: back-to-back short frames with the MAC model checking every start against the wire rule
    * - SR3
      - A pause of the fabric in mid-frame would reach the MAC as an underrun after the stamp was promised.
      - high
@@ -130,4 +130,4 @@ Second review
      - medium
      - The asymmetry enters the stamps for residences and the servo offset only. The event record carries a
        free-running stamp without it for peer delay.
-     - residence part: ``top/test_one_step`` with asymmetry set; peer-delay part: pending (peer delay)
+     - residence part: ``top/test_pair.pair_calibrated`` with asymmetry set; peer-delay part: pending (peer delay)

@@ -269,7 +269,7 @@ Registers that feed the record (domain table, rate ratios, port mode and calibra
 received. A write that lands while a frame is received may give that frame either the old or the new value. The order
 is free.
 
-The ingress FIFO absorbs backpressure from the fabric. It holds 48 beats of up to 6 frames, which covers the wait for
+The ingress FIFO absorbs backpressure from the fabric. It holds 49 beats (a queue of 48 and the beat last received) of up to 6 frames, which covers the wait for
 the tracker at line rate and short pauses of the fabric. The fabric must accept at line rate on average. When it cannot take a beat, the frame in progress is cut. Its
 last beat already written becomes its last beat, carrying a record of class Overflow, and the rest of the frame is
 dropped. A frame that arrives while the FIFO has no room to start it is dropped whole. Each cut or dropped frame
@@ -661,8 +661,9 @@ Where requests meet
      - the new slew replaces the old one from the next cycle
    * - Correction requests of several ports in one cycle
      - served one per cycle in round-robin order; the results do not depend on the order, so the order is free
-   * - A register write while a frame is received
-     - the frame may see the old or the new value; the order is free
+   * - A register write while a frame is received or sent
+     - the frame may see the old or the new value of the calibration, mode, domain and rate registers; the order is
+       free
    * - A ``link_up`` change while a frame is sent
      - the frame is sent or discarded whole, by the synchronized value at its first beat
 
