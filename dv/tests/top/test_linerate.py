@@ -93,3 +93,25 @@ async def back_to_back_short_frames(dut):
             )
 
     await run(dut, body, 902, 100_000)
+
+
+@cocotb.test()
+async def receive_without_idle_cycles(dut):
+    """Frames whose first beat follows the previous last beat with no idle cycle all pass whole."""
+
+    async def body(env):
+        rng = env.rng
+        await setup_domains(env)
+        env.fabric.routes = {port: 1 << (port ^ 1) for port in range(NUM_PORTS)}
+        start = env.cycle + 20
+        for port in range(NUM_PORTS):
+            cycle = start
+            for _ in range(24):
+                frame = env.ptp_frame(port, SYNC, cf=rng.randrange(-(1 << 40), 1 << 40))
+                env.mac_rx.send(port, frame, first_beat=cycle)
+                cycle += -(-len(frame) // 8)
+        await env.drain(limit=20_000)
+        await env.check_counters()
+        env.log.info("checked: %s", summary(env))
+
+    await run(dut, body, 903, 40_000)

@@ -37,7 +37,7 @@ async def fifo_size(dut):
         await setup_domains(env)
         env.sb.allow_overflow = {0}
         env.fabric.routes = {0: 1 << 1}
-        for lengths in ([64] * 8, [100] * 5, [1518], [64, 1518, 64], [72, 64, 80, 64, 64, 64, 64], [392, 64]):
+        for lengths in ([64] * 8, [100] * 5, [1518], [400], [64, 1518, 64], [72, 64, 80, 64, 64, 64, 64], [392, 64]):
             first = len(env.sb.outcomes[0])
             env.fabric.hold(0, True)
             for length in lengths:

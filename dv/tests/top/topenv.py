@@ -109,7 +109,7 @@ class MacRx:
             item.subns = env.rng.randint(0, SUBNS_MAX)
             if first_beat <= self.last_delivery[port] or first_beat <= (env.cycle or 0):
                 raise TestFailure(f"port {port}: first beat in cycle {first_beat} cannot be scheduled")
-            self.last_delivery[port] = first_beat + len(item.beats)
+            self.last_delivery[port] = first_beat + len(item.beats) - 1
             self.wire_free[port] = item.tag_cycle * CYCLE_TIME + (len(frame) + WIRE_GAP_BYTES) * BYTE_TIME
             self.queue[port].append(item)
             return item
