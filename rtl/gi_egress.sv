@@ -68,10 +68,26 @@ module gi_egress
   localparam int unsigned WaitW = $clog2(ArbWaitMax + 2);
   localparam int unsigned SubnsShift = 8;
   localparam int unsigned FcsBytes = 4;
-  localparam logic [WireTimeW-1:0] ByteTime = WireByteTime;
-  localparam logic [WireTimeW-1:0] GapTime = WireGapBytes * WireByteTime;
+  localparam int unsigned FcsLaneW = $clog2(FcsBytes);
+  localparam int unsigned ChecksumBytes = 2;
+  localparam int unsigned StampHalfW = FrtW / 2;
+  localparam int unsigned StampCarryW = 2;
+  localparam int unsigned StampLowW = StampHalfW + StampCarryW;
+  localparam int unsigned StampCarries = 3;
   localparam logic [WireTimeW-1:0] CycleTime = WireCycleTime;
   localparam logic signed [WireTimeW-1:0] WireFloor = -(2 ** (WireTimeW - 2));
+  localparam int unsigned WireNetEntries = KeepW + WireGapBytes + 1;
+
+  // Wire time of a number of bytes less one cycle
+  typedef logic signed [WireNetEntries-1:0][WireTimeW-1:0] wire_net_table_t;
+
+  function automatic wire_net_table_t wire_net_table();
+    for (int count = 0; count < WireNetEntries; count++) begin
+      wire_net_table[count] = $signed(count * WireByteTime - WireCycleTime);
+    end
+  endfunction
+
+  localparam wire_net_table_t WireNet = wire_net_table();
 
   typedef logic [KeepW-1:0][7:0] lanes_t;
 
@@ -100,7 +116,7 @@ module gi_egress
     logic first;
     logic [TagW-1:0] tag;
     logic [KeepW-1:0] fcs_mask;
-    logic [1:0] fcs_lane;
+    logic [FcsLaneW-1:0] fcs_lane;
   } line_t;
 
   function automatic logic [ByteCountW-1:0] count_lanes(input logic [KeepW-1:0] lanes);
@@ -115,6 +131,34 @@ module gi_egress
   // Lanes at or above a lane index
   function automatic logic [KeepW-1:0] lanes_from(input logic [LaneW-1:0] lane);
     return {KeepW{1'b1}} << lane;
+  endfunction
+
+  // Wire time of a beat, with the gap behind a last beat, less one cycle. A table of
+  // constants, so no multiplier sits behind the fabric inputs.
+  function automatic logic signed [WireTimeW-1:0] beat_wire_net(input logic [ByteCountW-1:0] bytes, input logic last);
+    beat_wire_net = '0;
+    for (int count = 0; count <= KeepW; count++) begin
+      if (bytes == ByteCountW'(count)) begin
+        if (last) begin
+          beat_wire_net = WireNet[count+WireGapBytes];
+        end else begin
+          beat_wire_net = WireNet[count];
+        end
+      end
+    end
+  endfunction
+
+  // Wire time left after this cycle. Inside a frame the count may go negative but stops at a
+  // floor, and between frames it stops at zero.
+  function automatic logic signed [WireTimeW-1:0] wire_limit(input logic signed [WireTimeW-1:0] value,
+                                                             input logic continues);
+    wire_limit = value;
+    if (value < WireFloor) begin
+      wire_limit = WireFloor;
+    end
+    if (!continues && (value < 0)) begin
+      wire_limit = '0;
+    end
   endfunction
 
   // Out of reset
@@ -164,7 +208,7 @@ module gi_egress
   logic hold_valid;
   beat_t hold_beat;
   logic [TagW-1:0] hold_tag;
-  logic [WireTimeW-1:0] hold_wire;
+  logic signed [WireTimeW-1:0] hold_wire_net;
   logic [ByteCountW-1:0] hold_bytes;
   logic sending;
   logic [TagW-1:0] accept_tag;
@@ -251,10 +295,10 @@ module gi_egress
 
   always_ff @(posedge clk) begin
     if (store) begin
-      hold_beat  <= fab_beat;
-      hold_tag   <= beat_tag;
-      hold_bytes <= count_lanes(fab_beat.keep);
-      hold_wire  <= WireTimeW'(count_lanes(fab_beat.keep)) * ByteTime + (fab_beat.last ? GapTime : '0);
+      hold_beat     <= fab_beat;
+      hold_tag      <= beat_tag;
+      hold_bytes    <= count_lanes(fab_beat.keep);
+      hold_wire_net <= beat_wire_net(count_lanes(fab_beat.keep), fab_beat.last);
     end
   end
 
@@ -276,26 +320,24 @@ module gi_egress
 
   // Wire accounting, in 2^-16 ns from the start of the slot granted now. Inside a frame the
   // count may go negative, because the MAC paces the frame's bytes from its start of frame and
-  // a grant gap must not push the next start back. Between frames it stops at zero.
-  logic signed [WireTimeW-1:0] wire_after;
+  // a grant gap must not push the next start back. The three outcomes are formed side by side,
+  // so the grant inputs only select among them.
+  logic signed [WireTimeW-1:0] wire_on_start;
+  logic signed [WireTimeW-1:0] wire_on_launch;
+  logic signed [WireTimeW-1:0] wire_on_idle;
   logic signed [WireTimeW-1:0] wire_next;
-  logic frame_continues;
 
-  assign frame_continues = launch ? !hold_beat.last : sending;
+  assign wire_on_start  = wire_limit($signed(slot_time) + hold_wire_net, !hold_beat.last);
+  assign wire_on_launch = wire_limit(wire_busy + hold_wire_net, !hold_beat.last);
+  assign wire_on_idle   = wire_limit(wire_busy - $signed(CycleTime), sending);
 
   always_comb begin
-    wire_after = wire_busy;
     if (start) begin
-      wire_after = $signed(slot_time + hold_wire);
+      wire_next = wire_on_start;
     end else if (launch) begin
-      wire_after = wire_busy + $signed(hold_wire);
-    end
-    wire_next = wire_after - $signed(CycleTime);
-    if (wire_next < WireFloor) begin
-      wire_next = WireFloor;
-    end
-    if (!frame_continues && (wire_next < 0)) begin
-      wire_next = '0;
+      wire_next = wire_on_launch;
+    end else begin
+      wire_next = wire_on_idle;
     end
   end
 
@@ -307,15 +349,24 @@ module gi_egress
     end
   end
 
-  // Correction request
+  // Correction request. The stamp is added in two halves, and the upper half of the lead time
+  // is prepared for every carry the lower half can give, which keeps the grant inputs off a
+  // 64-bit carry chain.
   logic request;
-  logic [FrtW-1:0] tx_latency;
+  logic [StampLowW-1:0] stamp_low;
+  logic [StampCarries-1:0][StampHalfW-1:0] stamp_high;
   logic [FrtW-1:0] egress_stamp;
   logic [WaitW-1:0] request_wait;
 
-  assign request      = start && pend_correct;
-  assign tx_latency   = FrtW'(cfg.port[PortIndex].tx_latency);
-  assign egress_stamp = frt_lead + FrtW'(slot_time) + tx_latency;
+  assign request = start && pend_correct;
+  assign stamp_low = StampLowW'(frt_lead[StampHalfW-1:0]) + StampLowW'(slot_time)
+                   + StampLowW'(cfg.port[PortIndex].tx_latency);
+
+  for (genvar carry = 0; carry < StampCarries; carry++) begin : g_stamp_high
+    assign stamp_high[carry] = frt_lead[FrtW-1:StampHalfW] + StampHalfW'(carry);
+  end
+
+  assign egress_stamp = {stamp_high[stamp_low[StampHalfW+:StampCarryW]], stamp_low[StampHalfW-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -397,7 +448,7 @@ module gi_egress
   // Lanes of the FCS in a launched beat. A last beat of fewer than four bytes leaves the
   // start of the FCS in the beat before it.
   logic [KeepW-1:0] launch_fcs_mask;
-  logic [1:0] launch_fcs_lane;
+  logic [FcsLaneW-1:0] launch_fcs_lane;
   logic next_short;
   logic [ByteCountW-1:0] next_bytes;
 
@@ -406,12 +457,12 @@ module gi_egress
 
   always_comb begin
     launch_fcs_mask = '0;
-    launch_fcs_lane = hold_bytes[1:0];
+    launch_fcs_lane = hold_bytes[FcsLaneW-1:0];
     if (hold_beat.last) begin
       launch_fcs_mask = hold_beat.keep & ~(hold_beat.keep >> FcsBytes);
     end else if (next_short) begin
       launch_fcs_mask = {KeepW{1'b1}} << (FcsBytes + 32'(next_bytes));
-      launch_fcs_lane = next_bytes[1:0];
+      launch_fcs_lane = next_bytes[FcsLaneW-1:0];
     end
   end
 
@@ -470,7 +521,8 @@ module gi_egress
   assign csum_beat = BeatIndexW'(tail_frame.csum_offset[OffsetW-1:LaneW]);
   assign csum_lane = tail_frame.csum_offset[LaneW-1:0];
   assign msg_type = tail_lanes[ptp_lane][MsgTypeW-1:0];
-  assign header_ok  = tail_frame.walk_ptp && (tail_frame.walk_udp == tail_frame.udp) && (msg_type == tail_frame.msg_type);
+  assign header_ok  = tail_frame.walk_ptp && (tail_frame.walk_udp == tail_frame.udp)
+                    && (msg_type == tail_frame.msg_type);
 
   // The walk is settled one cycle after the beat behind the PTP header start is taken, which
   // is before that header beat reaches the tail. A frame still unsettled there fails.
@@ -499,7 +551,7 @@ module gi_egress
       cf_mask = ~lanes_from(ptp_lane);
     end
     if (passed && tail_frame.walk_udp && (tail_index == csum_beat)) begin
-      csum_mask = KeepW'(2'b11) << csum_lane;
+      csum_mask = KeepW'({ChecksumBytes{1'b1}}) << csum_lane;
     end
     cf_mask   = cf_mask & tail.beat.keep;
     csum_mask = csum_mask & tail.beat.keep;
@@ -567,7 +619,9 @@ module gi_egress
   assign trk_egr            = '0;
 
   logic unused_inputs;
-  assign unused_inputs = ^{cfg, gen_valid, gen_beat, gen_meta, fab_meta, walk, pend_rec, hold_bytes[ByteCountW-1:2]};
+  assign unused_inputs = ^{
+    cfg, gen_valid, gen_beat, gen_meta, fab_meta, walk, pend_rec, hold_bytes[ByteCountW-1:FcsLaneW]
+  };
 
   // A testbench that provokes an underrun on purpose defines GI_ALLOW_UNDERRUN
 `ifdef GI_ALLOW_UNDERRUN
@@ -577,72 +631,57 @@ module gi_egress
 `endif
 
 `ifndef SYNTHESIS
-  // The asynchronous reset also disables the checks, which is not a synchronous use of it.
-  /* verilator lint_off SYNCASYNCNET */
-
-  // State before the first reset is random in simulation, so the checks start with a reset.
-  // The flag needs its declared value for that.
-  /* verilator lint_off PROCASSINIT */
-  bit checks_on = 1'b0;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      checks_on <= 1'b1;
-    end
-  end
-  /* verilator lint_on PROCASSINIT */
-
   // Fabric contract, a beat in every granted cycle within a frame
   a_fabric_beat_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) CheckUnderrun && launch && !hold_beat.last |-> fab_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) CheckUnderrun && launch && !hold_beat.last |-> fab_valid);
 
   a_meta_on_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) synced && accept && fab_meta_valid |-> !accept_open);
+  assert property (@(posedge clk) disable iff (!rst_n) synced && accept && fab_meta_valid |-> !accept_open);
 
   a_fabric_keep :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+  assert property (@(posedge clk) disable iff (!rst_n)
                    fab_valid |-> (fab_beat.last ? (fab_beat.keep[0] && ((fab_beat.keep & (fab_beat.keep + 1'b1)) == '0))
                                                 : (fab_beat.keep == '1)));
 
   a_fabric_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) fab_valid && !fab_ready |=> fab_valid && $stable(
-      fab_beat
+  assert property (@(posedge clk) disable iff (!rst_n) fab_valid && !fab_ready |=> fab_valid && $stable(
+      {fab_beat, fab_meta_valid, fab_meta}
   ));
 
   a_no_ready_in_reset :
   assert property (@(posedge clk) !running |-> !fab_ready);
 
-  a_launch_granted :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) launch |-> mac_ready && hold_valid);
-
   a_hold_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) store |-> hold_free);
-
-  a_start_wire :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) start |-> $signed(slot_time) >= wire_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) store |-> hold_free);
 
   a_wire_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !sending |-> (wire_busy >= 0) && (wire_busy < 2 ** (WireTimeW - 2)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !sending |-> (wire_busy >= 0) && (wire_busy < 2 ** (WireTimeW - 2)));
 
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rtc_req_valid && !rtc_grant |=> rtc_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rtc_req_valid && !rtc_grant |=> rtc_req_valid);
 
   a_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rtc_req_valid && !rtc_grant |=> $stable(rtc_req));
+  assert property (@(posedge clk) disable iff (!rst_n) rtc_req_valid && !rtc_grant |=> $stable(rtc_req));
 
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rtc_grant |-> rtc_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rtc_grant |-> rtc_req_valid);
 
   a_request_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) request |-> !rtc_req_valid || rtc_grant);
+  assert property (@(posedge clk) disable iff (!rst_n) request |-> !rtc_req_valid || rtc_grant);
 
   a_request_wait :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) 32'(request_wait) <= ArbWaitMax);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(request_wait) <= ArbWaitMax);
+
+  a_egress_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   request |-> egress_stamp == frt_lead + FrtW'(slot_time) + FrtW'(cfg.port[PortIndex].tx_latency));
 
   a_ctl_with_beat :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) ctl_valid == dl_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_valid == dl_valid);
 
   a_line_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) launch |-> ##(TxReadyLatency-PatchLatency) dl_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) launch |-> ##(TxReadyLatency-PatchLatency) dl_valid);
 
   // Records stay unique while their frames are in the delay line
   function automatic int frames_in_line();
@@ -655,9 +694,59 @@ module gi_egress
   endfunction
 
   a_tags_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) frames_in_line() < Tags - 2);
+  assert property (@(posedge clk) disable iff (!rst_n) frames_in_line() < Tags - 2);
 
-  /* verilator lint_on SYNCASYNCNET */
+  // A new tag never names a frame that still has beats in the delay line
+  function automatic logic tag_in_line(input logic [TagW-1:0] tag);
+    tag_in_line = 1'b0;
+    for (int stage = 1; stage <= LineStages; stage++) begin
+      if (line_valid[stage] && (line[stage].tag == tag)) begin
+        tag_in_line = 1'b1;
+      end
+    end
+  endfunction
+
+  a_tag_free :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_take && accept_first |-> !tag_in_line(beat_tag));
+
+  // Wire rule on exact times, scaled by 17 * 25 * 2^16 so that a cycle (40/17 ns), a sub-cycle
+  // step (2^-8 ns) and a byte (0.32 ns) are whole numbers. It is independent of the rounded
+  // accounting above, which may only start a frame later than this.
+  localparam longint unsigned ScaledCycle = 40 * 25 * 65536;
+  localparam longint unsigned ScaledSubns = 17 * 25 * 256;
+  localparam longint unsigned ScaledByte = 8 * 17 * 65536;
+
+  longint unsigned grant_time;
+  longint unsigned frame_start_time;
+  longint unsigned frame_bytes;
+  longint unsigned wire_free_time;
+  longint unsigned slot_cross_time;
+
+  assign slot_cross_time = grant_time + longint'(mac_slot_subns) * ScaledSubns;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_time       <= '0;
+      frame_start_time <= '0;
+      frame_bytes      <= '0;
+      wire_free_time   <= '0;
+    end else begin
+      grant_time <= grant_time + ScaledCycle;
+      if (start) begin
+        frame_start_time <= slot_cross_time;
+      end
+      if (launch) begin
+        frame_bytes <= (start ? '0 : frame_bytes) + longint'(hold_bytes);
+      end
+      if (launch && hold_beat.last) begin
+        wire_free_time <= (start ? slot_cross_time : frame_start_time)
+                        + ((start ? '0 : frame_bytes) + longint'(hold_bytes) + longint'(WireGapBytes)) * ScaledByte;
+      end
+    end
+  end
+
+  a_wire_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> slot_cross_time >= wire_free_time);
 `endif
 
 endmodule

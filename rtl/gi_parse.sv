@@ -51,8 +51,10 @@ module gi_parse
   localparam int unsigned RecordDepth = BeatDepth / 8;
   localparam int unsigned EventDepth = 2;
   localparam int unsigned RequestDepth = 2;
-  localparam logic [31:0] CrcInit = 32'hFFFF_FFFF;
-  localparam logic [31:0] CrcResidue = 32'hDEBB_20E3;
+  localparam int unsigned CrcW = 32;
+  localparam int unsigned ByteCountW = $clog2(KeepW + 1);
+  localparam logic [CrcW-1:0] CrcInit = 32'hFFFF_FFFF;
+  localparam logic [CrcW-1:0] CrcResidue = 32'hDEBB_20E3;
   localparam logic [LengthW-1:0] PtpHeaderBytes = LengthW'(34);
   localparam logic [LengthW-1:0] FcsBytes = LengthW'(4);
   localparam int unsigned TwoStepBit = 9;
@@ -87,9 +89,9 @@ module gi_parse
 
   // Header walk and FCS, stage R
   gi_hdr_info_t info;
-  logic [31:0] crc_q;
-  logic [31:0] crc_next;
-  logic [3:0] r_bytes;
+  logic [CrcW-1:0] crc_q;
+  logic [CrcW-1:0] crc_next;
+  logic [ByteCountW-1:0] r_bytes;
 
   gi_hdr_walk #(
     .beat_t(beat_t)
@@ -104,7 +106,7 @@ module gi_parse
   always_comb begin
     r_bytes = '0;
     for (int lane = 0; lane < KeepW; lane++) begin
-      r_bytes = r_bytes + 4'(r_beat.keep[lane]);
+      r_bytes = r_bytes + ByteCountW'(r_beat.keep[lane]);
     end
   end
 
@@ -134,7 +136,7 @@ module gi_parse
   logic [LengthW-1:0] length_next;
   logic error_q;
   logic error_next;
-  logic [3:0] w_bytes;
+  logic [ByteCountW-1:0] w_bytes;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,7 +157,7 @@ module gi_parse
   always_comb begin
     w_bytes = '0;
     for (int lane = 0; lane < KeepW; lane++) begin
-      w_bytes = w_bytes + 4'(w_beat.keep[lane]);
+      w_bytes = w_bytes + ByteCountW'(w_beat.keep[lane]);
     end
     w_index = w_first ? '0 : index_q;
     error_next = (w_first ? 1'b0 : error_q) || w_error;
@@ -486,7 +488,6 @@ module gi_parse
   end
 
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   logic [3:0] outstanding_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -524,8 +525,6 @@ module gi_parse
 
   a_fab_last_record :
   assert property (@(posedge clk) disable iff (!rst_n) fab_last |-> fab_record.port == PortW'(PortIndex));
-
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

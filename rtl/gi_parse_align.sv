@@ -150,7 +150,6 @@ module gi_parse_align
                     || (direct_valid_q && direct_first_q);
 
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({joined_valid, tail_valid_q, direct_valid_q}));
 
@@ -163,7 +162,6 @@ module gi_parse_align
 
   a_out_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_beat.last |-> out_beat.keep == '1);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

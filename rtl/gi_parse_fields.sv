@@ -37,6 +37,12 @@ module gi_parse_fields
   localparam logic [3:0] VersionPtp = 4'd2;
   localparam logic [7:0] FcsBytes = 8'd4;
 
+  // Shortest messageLength of each message type
+  localparam logic [7:0] LengthEvent = 8'd44;
+  localparam logic [7:0] LengthManagement = 8'd48;
+  localparam logic [7:0] LengthPeer = 8'd54;
+  localparam logic [7:0] LengthAnnounce = 8'd64;
+
   logic [DataW-1:0] prev_q;
   logic [7:0][7:0] word;
   logic [IndexW-1:0] block;
@@ -72,12 +78,12 @@ module gi_parse_fields
 
   always_comb begin
     known = 1'b1;
-    length_min = 8'd44;
+    length_min = LengthEvent;
     case (word[0][3:0])
-      MsgSync, MsgDelayReq, MsgFollowUp, MsgSignaling: length_min = 8'd44;
-      MsgManagement: length_min = 8'd48;
-      MsgDelayResp, MsgPdelayReq, MsgPdelayResp, MsgPdelayRespFollowUp: length_min = 8'd54;
-      MsgAnnounce: length_min = 8'd64;
+      MsgSync, MsgDelayReq, MsgFollowUp, MsgSignaling: length_min = LengthEvent;
+      MsgManagement: length_min = LengthManagement;
+      MsgDelayResp, MsgPdelayReq, MsgPdelayResp, MsgPdelayRespFollowUp: length_min = LengthPeer;
+      MsgAnnounce: length_min = LengthAnnounce;
       default: known = 1'b0;
     endcase
     for (int entry = 0; entry < NumDomains; entry++) begin
@@ -151,11 +157,9 @@ module gi_parse_fields
   end
 
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   // A PTP header starts at 2 modulo 4, so only two joins are needed
   a_offset_phase :
   assert property (@(posedge clk) disable iff (!rst_n) hit && ptp_offset != '0 |-> ptp_offset[1:0] == 2'd2);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -41,10 +41,12 @@ module gi_parse_queue
     logic needs_answer;
   } entry_t;
 
+  localparam int unsigned LaneW = $clog2(KeepW);
+
   // Byte count of a beat less one, and its last flag
   typedef struct packed {
     logic last;
-    logic [2:0] size;
+    logic [LaneW-1:0] size;
   } control_t;
 
   localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
@@ -172,7 +174,7 @@ module gi_parse_queue
     control_wdata.size = '0;
     for (int lane = 1; lane < KeepW; lane++) begin
       if (beat_wdata.keep[lane]) begin
-        control_wdata.size = 3'(lane);
+        control_wdata.size = LaneW'(lane);
       end
     end
   end
@@ -210,7 +212,7 @@ module gi_parse_queue
   always_comb begin
     beat_head.last = control_head.last;
     for (int lane = 0; lane < KeepW; lane++) begin
-      beat_head.keep[lane] = (3'(lane) <= control_head.size);
+      beat_head.keep[lane] = (LaneW'(lane) <= control_head.size);
     end
   end
 
@@ -263,7 +265,6 @@ module gi_parse_queue
   end
 
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   a_fab_hold :
   assert property (@(posedge clk) disable iff (!rst_n) fab_valid && !fab_ready |=> fab_valid && $stable(fab_beat));
 
@@ -296,7 +297,6 @@ module gi_parse_queue
   assert property (@(posedge clk) disable iff (!rst_n)
                    32'(record_count) <= RecordDepth && 32'(beat_count) <= BeatDepth
                    && 32'(answer_count) <= AnswerDepth);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

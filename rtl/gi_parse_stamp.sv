@@ -183,14 +183,12 @@ module gi_parse_stamp
   end
 
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   a_ns_range :
   assert property (@(posedge clk) disable iff (!rst_n) stamp_valid |-> phc_stamp.ns < NsLimit);
 
   // A history entry always holds nanoseconds below one second
   a_history_ns :
   assert property (@(posedge clk) disable iff (!rst_n) load_low && select_q.valid |-> select_q.phc.ns < NsLimit);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

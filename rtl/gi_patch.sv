@@ -28,6 +28,7 @@ module gi_patch
   localparam int unsigned LaneW = $clog2(KeepW);
   localparam int unsigned ByteCountW = $clog2(KeepW + 1);
   localparam int unsigned CrcW = 32;
+  localparam int unsigned FcsLaneW = $bits(ctl.fcs_lane);
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned OweW = 2;
 
@@ -233,7 +234,7 @@ module gi_patch
   logic [ByteCountW-1:0] s3_plain_bytes;
   logic s3_poison;
   logic [KeepW-1:0] s3_fcs_mask;
-  logic [1:0] s3_fcs_lane;
+  logic [FcsLaneW-1:0] s3_fcs_lane;
   logic [CrcW-1:0] crc_run;
   logic [CrcW-1:0] s3_crc;
 
@@ -282,7 +283,7 @@ module gi_patch
   logic [CrcW-1:0] s4_crc;
   logic s4_poison;
   logic [KeepW-1:0] s4_fcs_mask;
-  logic [1:0] s4_fcs_lane;
+  logic [FcsLaneW-1:0] s4_fcs_lane;
   lanes_t s4_in_lanes;
   lanes_t s4_out_lanes;
 
@@ -308,9 +309,9 @@ module gi_patch
 
   always_comb begin
     for (int lane = 0; lane < KeepW; lane++) begin
-      logic [1:0] index;
+      logic [FcsLaneW-1:0] index;
       logic [7:0] crc_byte;
-      index    = 2'(lane) - s4_fcs_lane;
+      index    = FcsLaneW'(lane) - s4_fcs_lane;
       crc_byte = s4_crc[8*index+:8];
       if (s4_fcs_mask[lane]) begin
         s4_out_lanes[lane] = s4_in_lanes[lane] ^ crc_byte ^ {8{s4_poison}};
@@ -353,51 +354,35 @@ module gi_patch
   assign unused_inputs = ^{ctl_valid, rsp_count, rsp_head.port, rsp_head.kind};
 
 `ifndef SYNTHESIS
-  // The asynchronous reset also disables the checks, which is not a synchronous use of it.
-  /* verilator lint_off SYNCASYNCNET */
-
-  // State before the first reset is random in simulation, so the checks start with a reset.
-  // The flag needs its declared value for that.
-  /* verilator lint_off PROCASSINIT */
-  bit checks_on = 1'b0;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      checks_on <= 1'b1;
-    end
-  end
-  /* verilator lint_on PROCASSINIT */
-
   // The control word travels with every beat
   a_ctl_with_beat :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) ctl_valid == in_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_valid == in_valid);
 
   // Every one-step result is queued before its frame reaches the write stage
   a_result_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+  assert property (@(posedge clk) disable iff (!rst_n)
                    s2_valid && (s2_ctl.op == PatchCorrect) && s2_touches |-> !rsp_empty);
 
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) rsp_push |-> !rsp_full || rsp_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_push |-> !rsp_full || rsp_pop);
 
   // Results arrive in frame order, so a debt means nothing is queued
   a_owe_empty :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) (owe_count != '0) |-> rsp_empty);
+  assert property (@(posedge clk) disable iff (!rst_n) (owe_count != '0) |-> rsp_empty);
 
   a_owe_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) owe_up |-> (owe_count != '1));
+  assert property (@(posedge clk) disable iff (!rst_n) owe_up |-> (owe_count != '1));
 
   a_write_lanes_valid :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on)
+  assert property (@(posedge clk) disable iff (!rst_n)
                    s2_valid |-> ((s2_ctl.cf_mask | s2_ctl.csum_mask | s2_ctl.fcs_mask)
                                  & ~s2_beat.keep) == '0);
 
   a_fixed_latency :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) in_valid |-> ##PatchLatency mac_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##PatchLatency mac_valid);
 
   a_no_extra_beats :
-  assert property (@(posedge clk) disable iff (!rst_n || !checks_on) !in_valid |-> ##PatchLatency !mac_valid);
-
-  /* verilator lint_on SYNCASYNCNET */
+  assert property (@(posedge clk) disable iff (!rst_n) !in_valid |-> ##PatchLatency !mac_valid);
 `endif
 
 endmodule

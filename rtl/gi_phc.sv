@@ -348,6 +348,21 @@ module gi_phc
   logic   [CaptureN-1:0] capture_valid;
   gi_ts_t [CaptureN-1:0] capture_stamp;
 
+  // Edges count only once the synchronizer and the previous level hold samples taken after the
+  // reset. A pin held high through the reset would otherwise show a rising edge.
+  logic   [CaptureAge:0] capture_armed;
+  logic                  capture_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      capture_armed <= '0;
+    end else begin
+      capture_armed <= {capture_armed[CaptureAge-1:0], 1'b1};
+    end
+  end
+
+  assign capture_ready = capture_armed[CaptureAge];
+
   for (genvar index = 0; index < CaptureN; index++) begin : g_capture
     gi_sync #(
       .Stages(CaptureAge)
@@ -365,8 +380,8 @@ module gi_phc
         capture_stamp[index]   <= '0;
       end else begin
         capture_level_q[index] <= capture_level[index];
-        capture_valid[index]   <= capture_level[index] && !capture_level_q[index];
-        if (capture_level[index] && !capture_level_q[index]) begin
+        capture_valid[index]   <= capture_ready && capture_level[index] && !capture_level_q[index];
+        if (capture_ready && capture_level[index] && !capture_level_q[index]) begin
           capture_stamp[index] <= phc_history[CaptureAge];
         end
       end
@@ -383,8 +398,6 @@ module gi_phc
   assign status.capture = capture_stamp;
 
 `ifndef SYNTHESIS
-  // The asynchronous reset also disables the checks, which is not a synchronous use of it.
-  /* verilator lint_off SYNCASYNCNET */
   lead_t published_previous;
   gi_ts_t [HistoryDepth-1:0] phc_history_previous;
   logic [HistoryDepth-1:0][FrtW-1:0] frt_history_previous;
@@ -456,7 +469,9 @@ module gi_phc
 
   a_pps_rise :
   assert property (@(posedge clk) disable iff (!rst_n) status.pps |-> pps_out);
-  /* verilator lint_on SYNCASYNCNET */
+
+  a_capture_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) capture_valid != '0 |-> $past(capture_ready));
 `endif
 
 endmodule

@@ -63,13 +63,15 @@ module gi_regs
   localparam logic [AddrW-1:0] CounterMask = AddrW'('h3FF);
 
   // Field positions
-  localparam logic [31:0] IdValue = 32'h4750_5450;
+  localparam int unsigned RegW = 32;
+  localparam int unsigned StrbW = RegW / 8;
+  localparam logic [RegW-1:0] IdValue = 32'h4750_5450;
   localparam int unsigned ParamsDomainsLsb = 8;
   localparam int unsigned ParamsRlLsb = 16;
   localparam int unsigned EpochLsb = 24;
   localparam int unsigned DomainValidBit = 31;
-  localparam int unsigned SecHiW = SecW - 32;
-  localparam int unsigned RrHiW = RrW - 32;
+  localparam int unsigned SecHiW = SecW - RegW;
+  localparam int unsigned RrHiW = RrW - RegW;
   localparam logic [RrW-1:0] RrOne = RrW'(1) << RrFracW;
 
   // Interrupt bits
@@ -130,7 +132,7 @@ module gi_regs
   logic error;
   logic write_ok;
   logic read_ok;
-  logic [31:0] read_data;
+  logic [RegW-1:0] read_data;
 
   logic [SecW-1:0] step_sec;
   logic [PhcNsW-1:0] step_ns;
@@ -253,25 +255,25 @@ module gi_regs
         read_data[ParamsDomainsLsb+:4] = 4'(NumDomains);
         read_data[ParamsRlLsb+:8] = 8'(TxReadyLatency);
       end
-      RegTimeSecLo:  read_data = phc_status.time_now.sec[31:0];
+      RegTimeSecLo:  read_data = phc_status.time_now.sec[RegW-1:0];
       RegTimeSecHi: begin
-        read_data[SecHiW-1:0] = snap_time.sec[SecW-1:32];
+        read_data[SecHiW-1:0] = snap_time.sec[SecW-1:RegW];
         read_data[EpochLsb+:EpochW] = snap_epoch;
       end
       RegTimeNs:     read_data[PhcNsW-1:0] = snap_time.ns;
       RegTimeFrac:   read_data = snap_time.frac;
-      RegFrtLo:      read_data = snap_frt[31:0];
-      RegFrtHi:      read_data = snap_frt[63:32];
+      RegFrtLo:      read_data = snap_frt[RegW-1:0];
+      RegFrtHi:      read_data = snap_frt[2*RegW-1:RegW];
       RegFreq:       read_data = cfg.phc.freq_word;
       RegSlewWord:   read_data = slew_word;
       RegSlewCycles: read_data = phc_status.slew_remaining;
-      RegStepSecLo:  read_data = step_sec[31:0];
-      RegStepSecHi:  read_data[SecHiW-1:0] = step_sec[SecW-1:32];
+      RegStepSecLo:  read_data = step_sec[RegW-1:0];
+      RegStepSecHi:  read_data[SecHiW-1:0] = step_sec[SecW-1:RegW];
       RegStepNs:     read_data[PhcNsW-1:0] = step_ns;
       RegPpsWidth:   read_data = cfg.phc.pps_width;
-      RegCapSecLo:   read_data = capture[capture_index].sec[31:0];
+      RegCapSecLo:   read_data = capture[capture_index].sec[RegW-1:0];
       RegCapSecHi: begin
-        read_data[SecHiW-1:0] = capture[capture_index].sec[SecW-1:32];
+        read_data[SecHiW-1:0] = capture[capture_index].sec[SecW-1:RegW];
         read_data[EpochLsb+:EpochW] = capture[capture_index].epoch;
       end
       RegCapNs:      read_data[PhcNsW-1:0] = capture[capture_index].ns[PhcNsW-1:0];
@@ -282,8 +284,8 @@ module gi_regs
         read_data[DomainNumW-1:0] = cfg.domain[domain_index].number;
         read_data[DomainValidBit] = cfg.domain[domain_index].valid;
       end
-      RegDomainRrLo: read_data = cfg.domain[domain_index].rr[31:0];
-      RegDomainRrHi: read_data[RrHiW-1:0] = cfg.domain[domain_index].rr[RrW-1:32];
+      RegDomainRrLo: read_data = cfg.domain[domain_index].rr[RegW-1:0];
+      RegDomainRrHi: read_data[RrHiW-1:0] = cfg.domain[domain_index].rr[RrW-1:RegW];
       RegPortMode: begin
         read_data[0] = cfg.port[port_index].p2p;
         read_data[1] = cfg.port[port_index].two_step_responder;
@@ -319,16 +321,16 @@ module gi_regs
         RegFreq:       cfg.phc.freq_word <= pwdata;
         RegPpsWidth:   cfg.phc.pps_width <= pwdata;
         RegSlewWord:   slew_word <= pwdata;
-        RegStepSecLo:  step_sec[31:0] <= pwdata;
-        RegStepSecHi:  step_sec[SecW-1:32] <= pwdata[SecHiW-1:0];
+        RegStepSecLo:  step_sec[RegW-1:0] <= pwdata;
+        RegStepSecHi:  step_sec[SecW-1:RegW] <= pwdata[SecHiW-1:0];
         RegStepNs:     step_ns <= pwdata[PhcNsW-1:0];
         RegIntEnable:  int_enable <= pwdata[IntW-1:0];
         RegDomainCfg: begin
           cfg.domain[domain_index].number <= pwdata[DomainNumW-1:0];
           cfg.domain[domain_index].valid  <= pwdata[DomainValidBit];
         end
-        RegDomainRrLo: cfg.domain[domain_index].rr[31:0] <= pwdata;
-        RegDomainRrHi: cfg.domain[domain_index].rr[RrW-1:32] <= pwdata[RrHiW-1:0];
+        RegDomainRrLo: cfg.domain[domain_index].rr[RegW-1:0] <= pwdata;
+        RegDomainRrHi: cfg.domain[domain_index].rr[RrW-1:RegW] <= pwdata[RrHiW-1:0];
         RegPortMode: begin
           cfg.port[port_index].p2p                <= pwdata[0];
           cfg.port[port_index].two_step_responder <= pwdata[1];
@@ -464,9 +466,6 @@ module gi_regs
     else $fatal(1, "gi_regs needs AddrW >= 12");
   end
 
-  // The asynchronous reset also disables the checks, which is not a synchronous use of it.
-  /* verilator lint_off SYNCASYNCNET */
-
   // APB protocol
   a_penable_psel :
   assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
@@ -474,7 +473,7 @@ module gi_regs
   a_setup_access :
   assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
 
-  logic [AddrW+32+4:0] request;
+  logic [AddrW+1+RegW+StrbW-1:0] request;
   assign request = {paddr, pwrite, pwdata, pstrb};
 
   a_access_stable :
@@ -507,12 +506,19 @@ module gi_regs
 
   // Interrupts
   a_int_set_wins :
-  assert property (@(posedge clk) disable iff (!rst_n) int_set[IntPps] |=> int_status[IntPps]);
+  assert property (@(posedge clk) disable iff (!rst_n) int_set != '0 |=> (int_status & $past(
+      int_set
+  )) == $past(
+      int_set
+  ));
+
+  a_int_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) write_ok && (reg_sel == RegIntStatus) |=> (int_status & $past(
+      pwdata[IntW-1:0] & ~int_set
+  )) == '0);
 
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |($past(int_status & int_enable)));
-
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -261,8 +261,6 @@ module gi_rtc
   end
 
 `ifndef SYNTHESIS
-  // The asynchronous reset also disables the checks, which is not a synchronous use of it.
-  /* verilator lint_off SYNCASYNCNET */
   logic [PortW-1:0] grant_index;
 
   always_comb begin
@@ -298,7 +296,6 @@ module gi_rtc
 
   a_poison_unsaturated :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid && rsp.poison |-> !rsp.saturated);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

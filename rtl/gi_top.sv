@@ -264,4 +264,50 @@ module gi_top
     assign mac_tx_tlast[port] = tx_beat.last;
   end
 
+`ifndef SYNTHESIS
+  // A testbench that provokes an underrun on purpose defines GI_ALLOW_UNDERRUN
+`ifdef GI_ALLOW_UNDERRUN
+  localparam bit CheckUnderrun = 1'b0;
+`else
+  localparam bit CheckUnderrun = 1'b1;
+`endif
+
+  // No port takes or offers a transfer while the engine is not ready
+  a_quiet_in_reset :
+  assert property (@(posedge clk)
+                   !engine_ready
+                   |-> !pready && (fab_tx_tready == '0) && (fab_rx_tvalid == '0) && (mac_tx_tvalid == '0));
+
+  // Transmit beats go only into granted slots, and a frame fills every slot it is granted
+  logic [NumPorts-1:0][TxReadyLatency-1:0] grant_line;
+  logic [NumPorts-1:0] tx_open;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      grant_line <= '0;
+      tx_open    <= '0;
+    end else begin
+      for (int port = 0; port < NumPorts; port++) begin
+        grant_line[port] <= {grant_line[port][TxReadyLatency-2:0], mac_tx_tready[port]};
+        if (mac_tx_tvalid[port]) begin
+          tx_open[port] <= !mac_tx_tlast[port];
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_tx_check
+    logic granted;
+
+    assign granted = grant_line[port][TxReadyLatency-1];
+
+    a_tx_in_slot :
+    assert property (@(posedge clk) disable iff (!rst_sync_n) mac_tx_tvalid[port] |-> granted);
+
+    a_tx_frame_whole :
+    assert property (@(posedge clk) disable iff (!rst_sync_n)
+                     CheckUnderrun && tx_open[port] && granted |-> mac_tx_tvalid[port]);
+  end
+`endif
+
 endmodule

@@ -156,7 +156,6 @@ module gi_fifo #(
     assign empty = (stage_count == '0);
 
 `ifndef SYNTHESIS
-    /* verilator lint_off SYNCASYNCNET */
     a_ram_count :
     assert property (@(posedge clk) disable iff (!rst_n) 32'(ram_count) <= Depth);
 
@@ -167,14 +166,15 @@ module gi_fifo #(
     a_stage_fed :
     assert property (@(posedge clk) disable iff (!rst_n)
                      (ram_count != '0) |-> (32'(stage_count) + 32'(read_pending) == StageDepth));
-    /* verilator lint_on SYNCASYNCNET */
+
+    // The register file macros leave a read of the word being written undefined
+    a_no_read_of_write :
+    assert property (@(posedge clk) disable iff (!rst_n) ram_write && read_issue |-> wr_ptr != rd_ptr);
 `endif
 
   end
 
 `ifndef SYNTHESIS
-  // The asynchronous reset also disables the checks, which is not a synchronous use of it.
-  /* verilator lint_off SYNCASYNCNET */
   a_push_full :
   assert property (@(posedge clk) disable iff (!rst_n) full |-> !push || pop);
 
@@ -186,7 +186,29 @@ module gi_fifo #(
 
   a_empty_count :
   assert property (@(posedge clk) disable iff (!rst_n) empty == (count == '0));
-  /* verilator lint_on SYNCASYNCNET */
+
+  // Entries leave unchanged and in order, checked against a plain ring of the same depth
+  T model[Depth];
+  logic [PtrW-1:0] model_wr_ptr;
+  logic [PtrW-1:0] model_rd_ptr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_wr_ptr <= '0;
+      model_rd_ptr <= '0;
+    end else begin
+      if (push_accept) begin
+        model[model_wr_ptr] <= wdata;
+        model_wr_ptr        <= next_ptr(model_wr_ptr);
+      end
+      if (pop_accept) begin
+        model_rd_ptr <= next_ptr(model_rd_ptr);
+      end
+    end
+  end
+
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !empty |-> rdata == model[model_rd_ptr]);
 `endif
 
 endmodule

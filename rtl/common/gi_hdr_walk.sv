@@ -2,14 +2,6 @@
 // checks an IPv4 header (checksum, fragment fields, protocol) and the UDP destination port,
 // and reports where the PTP header starts. Fields of the IPv4 header are read from a
 // two-beat window, so the walk keeps pace with one beat per cycle.
-//
-// Timing of info: it is registered, so in the cycle after a beat is taken, info describes
-// the frame up to and including that beat. The offsets and vlan_tags are set as soon as they
-// are known and then hold. done rises once the walk is settled, at the latest in the cycle
-// after the last beat, and ptp, udp, event_port, ip_error and truncated are final from then
-// on. All of info holds until the first beat of the next frame is taken, which clears it.
-// Note that done can rise before the last beat, but only once the bytes the walk used are
-// known to lie before the FCS.
 
 module gi_hdr_walk
   import gi_pkg::*;
@@ -39,6 +31,13 @@ module gi_hdr_walk
   localparam logic [OffsetW-1:0] IpMinHeaderBytes = 8'd20;
   localparam logic [OffsetW-1:0] UdpHeaderBytes = 8'd8;
   localparam logic [OffsetW-1:0] FcsBytes = 8'd4;
+  localparam logic [OffsetW-1:0] IpFlagsByte = 8'd6;
+  localparam logic [OffsetW-1:0] IpProtocolByte = 8'd9;
+  localparam logic [OffsetW-1:0] UdpDstPortByte = 8'd2;
+  localparam logic [OffsetW-1:0] UdpChecksumByte = 8'd6;
+  localparam logic [3:0] IpVersion4 = 4'd4;
+  localparam logic [3:0] IpMinIhl = 4'd5;
+  localparam int unsigned SumCarryW = SumW - 16;
 
   // Frame position
   logic first_q;
@@ -167,9 +166,9 @@ module gi_hdr_walk
 
   always_comb begin
     version_byte = window_byte(payload_offset, index, beat.data, prev_q);
-    flags_offset = payload_offset + 8'd6;
-    protocol_offset = payload_offset + 8'd9;
-    port_offset = udp_offset_q + 8'd2;
+    flags_offset = payload_offset + IpFlagsByte;
+    protocol_offset = payload_offset + IpProtocolByte;
+    port_offset = udp_offset_q + UdpDstPortByte;
     flags_seen = in_window(flags_offset[OffsetW-1:3], index);
     flags_word = {
       window_byte(flags_offset, index, beat.data, prev_q), window_byte(flags_offset + 8'd1, index, beat.data, prev_q)
@@ -263,9 +262,9 @@ module gi_hdr_walk
           ip_started_q <= 1'b1;
           sum_q <= sum_next;
           if (!ip_started_q) begin
-            version_ok_q <= (version_byte[7:4] == 4'd4) && (ihl >= 4'd5);
+            version_ok_q <= (version_byte[7:4] == IpVersion4) && (ihl >= IpMinIhl);
             udp_offset_q <= udp_offset_next;
-            udp_csum_offset_q <= udp_offset_next + 8'd6;
+            udp_csum_offset_q <= udp_offset_next + UdpChecksumByte;
             ptp_offset_q <= udp_offset_next + UdpHeaderBytes;
           end
           if (ip_started_q && udp_offset_q <= beat_offset + 8'd8) begin
@@ -298,7 +297,7 @@ module gi_hdr_walk
 
   // A correct header sums to 0xFFFF in ones' complement, so the raw sum is a nonzero multiple
   // of 0xFFFF. With the carries in sum_q[20:16] that leaves sum_q[15:0] == ~carries.
-  assign sum_ok = (sum_q[15:0] == ~{11'd0, sum_q[SumW-1:16]});
+  assign sum_ok = (sum_q[15:0] == ~{{(16 - SumCarryW) {1'b0}}, sum_q[SumW-1:16]});
 
   always_comb begin
     reached = 1'b0;
@@ -334,6 +333,9 @@ module gi_hdr_walk
   assign present = reached && (bytes_q >= need_end + FcsBytes);
   assign settled = ended_q || present;
 
+  // The offsets and tags hold from the moment they are known, and the verdicts are final once
+  // done rises. done can rise before the last beat, but only once the bytes the walk used are
+  // known to lie before the FCS. Everything holds until the next first beat is taken.
   always_comb begin
     info = '0;
     info.done = settled;
@@ -348,7 +350,6 @@ module gi_hdr_walk
   end
 
 `ifndef SYNTHESIS
-  /* verilator lint_off SYNCASYNCNET */
   a_done_at_end :
   assert property (@(posedge clk) disable iff (!rst_n) ended_q |-> info.done);
 
@@ -363,7 +364,6 @@ module gi_hdr_walk
 
   a_keep_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n) take && !beat.last |-> beat.keep == '1);
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule

@@ -19,10 +19,9 @@ module gi_rr_arb #(
   assign masked_req = req & mask;
   assign masked_grant = masked_req & ~(masked_req - Width'(1));
   assign plain_grant = req & ~(req - Width'(1));
+
   // No grant while the reset is held, so nothing is taken in by logic in reset
-  /* verilator lint_off SYNCASYNCNET */
   assign grant = !rst_n ? '0 : (|masked_req) ? masked_grant : plain_grant;
-  /* verilator lint_on SYNCASYNCNET */
 
   // Pointer moves past the winner
   always_ff @(posedge clk or negedge rst_n) begin
@@ -34,9 +33,6 @@ module gi_rr_arb #(
   end
 
 `ifndef SYNTHESIS
-  // The asynchronous reset also disables the checks, which is not a synchronous use of it.
-  /* verilator lint_off SYNCASYNCNET */
-
   // Requests may be held through a reset. The checks start one cycle after
   // the release, because the release edge still samples the reset cycle.
   logic checking;
@@ -63,7 +59,6 @@ module gi_rr_arb #(
     assert property (@(posedge clk) disable iff (!rst_n)
       checking && req[index] |-> ##[0:Width-1] (grant[index] || !req[index]));
   end
-  /* verilator lint_on SYNCASYNCNET */
 `endif
 
 endmodule
