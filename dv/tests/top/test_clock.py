@@ -243,3 +243,48 @@ async def pps_restart_and_mask(dut):
             await env.write(regs.INT_STATUS, 0x7)
 
     await run(dut, body, 306, 30_000)
+
+
+@cocotb.test()
+async def capture_level_through_reset(dut):
+    """A capture pin that is high through a reset is no edge; the next real edge is stamped as usual."""
+
+    async def body(env):
+        for pin in (0, 1):
+            env.captures = 1 << pin
+            env.dut.capture_in.value = env.captures
+            await env.wait_cycles(5)
+            await env.assert_reset(4)
+            await env.release_reset()
+            await env.wait_cycles(10)
+            status = await env.read(regs.INT_STATUS)
+            if status:
+                env.error(f"INT_STATUS reads {status:#x} after a reset with capture {pin} held high")
+            base = regs.CAP_BASE[pin]
+            words = [await env.read(base + 4 * i) for i in range(4)]
+            if any(words):
+                env.error(f"capture {pin} registers read {[hex(w) for w in words]} after the reset, expected zero")
+
+            env.captures = 0
+            env.dut.capture_in.value = 0
+            await env.wait_cycles(4)
+            await FallingEdge(env.dut.clk)
+            await Timer(1, "ps")
+            rose = env.cycle
+            env.captures = 1 << pin
+            env.dut.capture_in.value = env.captures
+            await env.wait_cycles(4)
+            env.captures = 0
+            env.dut.capture_in.value = 0
+            await env.wait_cycles(6)
+            seconds, nanoseconds, frac, epoch = env.phc.time(rose)
+            words = [await env.read(base + 4 * i) for i in range(4)]
+            expected = [seconds & 0xFFFF_FFFF, (seconds >> 32) | (epoch << 24), nanoseconds, frac >> 16]
+            if words != expected:
+                env.error(f"capture {pin} of cycle {rose}: {[hex(w) for w in words]}, expected {[hex(w) for w in expected]}")
+            status = await env.read(regs.INT_STATUS)
+            if status != regs.INT_CAPTURE[pin]:
+                env.error(f"INT_STATUS reads {status:#x} after one capture {pin}")
+            await env.write(regs.INT_STATUS, status)
+
+    await run(dut, body, 307, 20_000)
