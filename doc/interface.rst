@@ -282,7 +282,8 @@ The fabric sends frames realigned to lane 0, each with ``fab_tx_meta_valid`` and
 The metadata is the frame's ingress record as the engine sent it, with the destination mask. Within a frame the fabric
 must present a beat in every cycle in which ``fab_tx_tready`` is high, from the first beat to the last, because the MAC
 cannot pause a frame on the wire. A missing beat is a protocol violation. The engine then counts ``tx_fabric_underrun``
-and poisons the frame, and its assertions flag the violation in simulation.
+and poisons the frame, and its assertions flag the violation in simulation. Such a frame may leave with its
+correctionField already rewritten, because the beats ahead of the gap have left before it is seen.
 
 A first beat without ``fab_tx_meta_valid`` (other than after reset, where such beats are ignored) passes its frame
 untouched and counts ``tx_metadata_missing``.
@@ -301,8 +302,13 @@ For each frame the engine walks the headers again, by the rules above, and decid
    * - anything else
      - pass untouched
 
-If the walk disagrees with the metadata for a frame marked for correction (not PTP, another messageType, or another
-transport), the frame passes untouched and ``tx_header_mismatch`` advances.
+If the walk disagrees with the metadata for a frame marked for correction, the frame passes untouched and
+``tx_header_mismatch`` advances. The walk disagrees when the frame is not PTP, carries another messageType or comes
+over another transport, when its versionPTP is not 2 or its messageLength is below the minimum for its type, or when
+the frame ends before the 34-byte PTP header and the FCS after it. The egress walk does not compare messageLength with
+the length of the frame, because the end of a long frame comes too late to hold back its rewrite. For example, a Sync
+whose frame was cut by the fabric 12 bytes into the PTP header passes untouched, while a Sync whose messageLength was
+changed to 300 is corrected.
 
 While the synchronized ``link_up[p]`` is low, frames for port ``p`` are taken from the fabric at one beat per cycle and
 discarded. The decision is made on the first beat, so a frame is sent or discarded whole, and each discarded frame
@@ -404,7 +410,8 @@ cycle after ``pps_out`` rises.
 Each capture input passes through a two-stage synchronizer. Its rising edge is stamped with the published time (and
 epoch) of the cycle during which the input rose, that is, the cycle that ends at the first clock edge that samples it
 high. The stamp is held in the ``CAPn`` registers, with 16 fractional bits, and sets ``INT_STATUS.capture<n>``. A
-pulse must stay high and then low for at least two cycles each to be seen.
+pulse must stay high and then low for at least two cycles each to be seen, and a level that is already high when the
+reset ends is not an edge.
 
 The PHC never runs backward except on a commanded step, because the frequency and slew words together can take at
 most 1 ns from the increment.
