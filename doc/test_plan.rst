@@ -59,6 +59,13 @@ Top level
      - reset in mid-traffic on all ports, then a frame and an APB access in the first cycle after release
    * - registers
      - every register's reset value and access type, PSLVERR cases, counter clear against increment
+   * - soak
+     - all 8 ports with every frame shape and class, jumbo frames, zero-idle bursts, register writes, link flaps and
+       resets at random points, every frame and counter against the model
+   * - corners
+     - the correctionField at every reachable beat and lane, last beats of 1 to 8 bytes, tag ages 15 and 16,
+       sub-cycle offsets at both ends, stamps that wrap, duplicate and unknown domains, Pdelay frames on p2p and
+       e2e ports, frames of 1 to 3 beats back to back, frames edited by the fabric so that the egress walk disagrees
 
 Cover points
 ------------

@@ -85,9 +85,18 @@ each step are listed in [tools/README.rst](tools/README.rst).
   test, because the port assertion that checks the fabric's contract stops the simulation first.
 - R of 2^40 or more cannot be reached at the top level in simulated time. The limit is tested at the correction
   pipeline's own testbench only.
+- Around a link-down change the scoreboard accepts either outcome for frames near the window's edges, so an early
+  discard there would pass. The discard counter is still checked exactly.
+- Register bits that the specification does not name are not checked to read 0.
+- A frame marked for one-step correction that the fabric cut inside its PTP header gets its FCS overwritten by
+  correctionField bytes (`top/test_corners.egress_correction_field_cut`, known failure).
+- A frame marked for correction whose egress walk finds a bad versionPTP, a short messageLength or a frame too short
+  for its header is corrected instead of passed untouched (`top/test_corners.egress_walk_truncated_or_malformed`,
+  known failure).
 - The frame decode by a protocol dissector is not run yet.
-- The ingress FIFO and the other storage are flops. The RAM wrapper is not yet mapped to the ASAP7 macros, and the
-  design has not been synthesized in full (no `make synth` yet).
+- The design has not been synthesized against the 425 MHz target with a make target yet (no `make synth`), and the
+  RAM wrapper is not mapped to the ASAP7 macros. Ports with a combinational path to another port (`paddr` to
+  `prdata`, `mac_tx_tready` to `fab_tx_tready`) need their input and output delays budgeted together.
 - Line and branch coverage, formal proofs and layout are not run yet.
 
 ## Layout
