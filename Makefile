@@ -76,7 +76,8 @@ endef
 $(foreach suite,$(SUITES),$(eval $(call load_suite,$(suite))))
 
 source_args = $(foreach source,$(1),$(if $(filter %.f,$(source)),-f $(source),$(source)))
-source_files = $(foreach source,$(1),$(source) $(if $(filter %.f,$(source)),$(shell cat $(source))))
+# Options such as +define+ are not files, and nested file lists are followed
+source_files = $(foreach source,$(filter-out -% +%,$(1)),$(source) $(if $(filter %.f,$(source)),$(call source_files,$(shell cat $(source)))))
 
 # A run is SUITE/SIMULATOR/MODULE, with its results in the folder of that name under TEST_DIR
 RUNS := $(foreach suite,$(SUITES),$(foreach module,$($(suite).modules),\

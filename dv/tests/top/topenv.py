@@ -282,7 +282,7 @@ class MacTx:
             current = self.frame[port]
             if not beat:
                 if current is not None and grant is not None:
-                    env.error(f"port {port} cycle {n}: granted slot inside a frame left empty")
+                    env.sb.empty_slot(port, n)
                 continue
             if grant is None:
                 env.error(f"port {port} cycle {n}: beat in a slot that was not granted")
@@ -346,6 +346,7 @@ class Queued:
     record: engine.Record | None
     meta: int | None
     generation: int
+    gap: tuple | None = None
 
 
 class Fabric:
@@ -373,6 +374,8 @@ class Fabric:
         self.queue_delay = (0, 0)
         self.routes = {port: 1 << (port ^ 1) for port in range(NUM_PORTS)}
         self.route = None
+        # gap(dest, record, data) gives (beats, cycles) to leave a hole in that frame after its first beats, or None
+        self.gap = None
         self.retag = 0.0
         self.hold_egress = False
         self.corrupt_fcs = 0.0
@@ -449,7 +452,8 @@ class Fabric:
             data = retagged(data, env.rng)
         if env.rng.random() < self.corrupt_fcs:
             data = data[:-1] + bytes([data[-1] ^ 0x81])
-        self.queues[dest].append(Queued(ready, data, record, meta, generation))
+        gap = self.gap(dest, record, data) if self.gap else None
+        self.queues[dest].append(Queued(ready, data, record, meta, generation, gap))
         self.in_flight += 1
         self.wake[dest].set()
 
@@ -466,6 +470,10 @@ class Fabric:
             if env.cycle is None or env.cycle < item.ready or self.hold_egress:
                 await ClockCycles(env.dut.clk, 1)
                 continue
+            # A frame with a gap goes to an idle source, so that its first beat is the next one on the bus
+            if item.gap is not None and not source.idle():
+                await ClockCycles(env.dut.clk, 1)
+                continue
             queue.popleft()
             self.in_flight -= 1
             if item.generation != self.generation:
@@ -475,6 +483,28 @@ class Fabric:
             first = min(8, len(item.frame))
             tuser = [meta] * first + [0] * (len(item.frame) - first)
             source.send_nowait(AxiStreamFrame(item.frame, tuser=tuser))
+            if item.gap is not None:
+                cocotb.start_soon(self._hold(port, *item.gap))
+
+    async def _hold(self, port, beats, cycles):
+        """After the first beats of the frame just queued, leave tvalid low for cycles cycles in which tready is high."""
+        source = self.sources[port]
+        bus = source.bus
+        clock = self.env.dut.clk
+        generation = self.generation
+        while beats and generation == self.generation:
+            await FallingEdge(clock)
+            await ReadOnly()
+            if resolved(bus.tvalid) and resolved(bus.tready):
+                beats -= 1
+        # The source reads pause only when it is about to present a new beat
+        source.pause = True
+        while cycles and generation == self.generation:
+            await FallingEdge(clock)
+            await ReadOnly()
+            if resolved(bus.tready) and not resolved(bus.tvalid):
+                cycles -= 1
+        source.pause = False
 
     def send_raw(self, port, data, meta):
         """Present beats straight to the source, outside the scoreboard."""
@@ -641,6 +671,9 @@ class Scoreboard:
             return None
         env.error(f"port {port}: unexpected fabric frame {data.hex()}")
         return None
+
+    def empty_slot(self, port, n):
+        self.env.error(f"port {port} cycle {n}: granted slot inside a frame left empty")
 
     def record_problems(self, seen, expected):
         if expected.cls == Cls.PTP:

@@ -1,0 +1,3 @@
++define+GI_ALLOW_UNDERRUN
+-f rtl/gi.f
+dv/tb/gi_top_tb.sv
