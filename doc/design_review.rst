@@ -110,7 +110,8 @@ Second review
      - high
      - The fabric must present a beat in every cycle with ``fab_tx_tready`` high within a frame. An assertion checks
        it at the port, and a violation is counted and poisons the frame.
-     - the assertion runs in every top-level test; the count and poison path has no directed test (known issue)
+     - the assertion runs in every top-level test; ``underrun/test_underrun`` provokes gaps in every kind of frame with
+       the assertion compiled out and checks the count and the poisoned frame
    * - SR4
      - The two-step peer-delay equation left out the correctionFields, so a responder that sends zero timestamps gave
        a wrong link delay, and sub-nanosecond parts of t2 and t3 were lost.

@@ -282,8 +282,9 @@ The fabric sends frames realigned to lane 0, each with ``fab_tx_meta_valid`` and
 The metadata is the frame's ingress record as the engine sent it, with the destination mask. Within a frame the fabric
 must present a beat in every cycle in which ``fab_tx_tready`` is high, from the first beat to the last, because the MAC
 cannot pause a frame on the wire. A missing beat is a protocol violation. The engine then counts ``tx_fabric_underrun``
-and poisons the frame, and its assertions flag the violation in simulation. Such a frame may leave with its
-correctionField already rewritten, because the beats ahead of the gap have left before it is seen.
+and poisons the frame, and its assertions flag the violation in simulation. The granted slot of the missing beat stays empty,
+so the MAC sees a hole in the frame. Such a frame may leave with its correctionField already rewritten, and may then
+also advance ``tx_corrected``, because the beats ahead of the gap have left before it is seen.
 
 A first beat without ``fab_tx_meta_valid`` (other than after reset, where such beats are ignored) passes its frame
 untouched and counts ``tx_metadata_missing``.

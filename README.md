@@ -81,8 +81,6 @@ each step are listed in [tools/README.rst](tools/README.rst).
 
 ## Known issues
 
-- The fabric underrun path (a missing fabric beat inside a frame is counted and poisons the frame) has no directed
-  test, because the port assertion that checks the fabric's contract stops the simulation first.
 - R of 2^40 or more cannot be reached at the top level in simulated time. The limit is tested at the correction
   pipeline's own testbench only.
 - Around a link-down change the scoreboard accepts either outcome for frames near the window's edges, so an early
