@@ -1,9 +1,10 @@
-// Egress front end of one port. A one-beat hold register between the fabric and the MAC slots
-// launches every beat into a granted slot while the beat behind it is already known, which
-// locates an FCS that straddles two beats. A start of frame waits for the wire accounting and,
-// for a correctable frame, sends one request to the correction pipeline. The last stage of a
-// fixed delay line checks the header walk against the metadata and builds the rewriter's
-// control word for each beat.
+// Egress front end of one port. A one-beat hold register launches every beat into a granted
+// MAC slot while the beat behind it is already known, which locates an FCS that straddles two
+// beats, and a short queue behind it keeps taking the frame from the fabric while slots are
+// withheld, so the header walk reaches the fifth beat past a launched beat within four cycles.
+// A start of frame waits for the wire accounting and, for a correctable frame, sends one
+// request to the correction pipeline. The last stage of a fixed delay line checks the header
+// walk against the metadata and builds the rewriter's control word for each beat.
 
 module gi_egress
   import gi_pkg::*;
@@ -69,6 +70,10 @@ module gi_egress
   localparam int unsigned SubnsShift = 8;
   localparam int unsigned FcsBytes = 4;
   localparam int unsigned FcsLaneW = $clog2(FcsBytes);
+  localparam int unsigned PtpHeaderBytes = 34;
+  localparam int unsigned PtpVersion = 2;
+  localparam int unsigned LengthW = 16;
+  localparam int unsigned AheadDepth = 4;
   localparam int unsigned ChecksumBytes = 2;
   localparam int unsigned StampHalfW = FrtW / 2;
   localparam int unsigned StampCarryW = 2;
@@ -100,7 +105,6 @@ module gi_egress
   // Per-frame record, from first beat to the tail of the delay line
   typedef struct packed {
     logic correct;
-    logic [MsgTypeW-1:0] msg_type;
     logic udp;
     logic underrun;
     logic walk_done;
@@ -108,7 +112,16 @@ module gi_egress
     logic walk_udp;
     logic [OffsetW-1:0] ptp_offset;
     logic [OffsetW-1:0] csum_offset;
+    logic head_ok;
+    logic length_ok;
+    logic long_enough;
   } frame_t;
+
+  // Beat waiting behind the hold register
+  typedef struct packed {
+    beat_t beat;
+    logic [TagW-1:0] tag;
+  } ahead_t;
 
   // One delay line stage
   typedef struct packed {
@@ -131,6 +144,18 @@ module gi_egress
   // Lanes at or above a lane index
   function automatic logic [KeepW-1:0] lanes_from(input logic [LaneW-1:0] lane);
     return {KeepW{1'b1}} << lane;
+  endfunction
+
+  // Smallest messageLength of each messageType, one bit wider than the field so that an
+  // unknown type is never long enough
+  function automatic logic [LengthW:0] min_length(input logic [MsgTypeW-1:0] msg_type);
+    case (msg_type)
+      MsgSync, MsgDelayReq, MsgFollowUp, MsgSignaling: min_length = 17'd44;
+      MsgManagement: min_length = 17'd48;
+      MsgDelayResp, MsgPdelayReq, MsgPdelayResp, MsgPdelayRespFollowUp: min_length = 17'd54;
+      MsgAnnounce: min_length = 17'd64;
+      default: min_length = 17'h1_0000;
+    endcase
   endfunction
 
   // Wire time of a beat, with the gap behind a last beat, less one cycle. A table of
@@ -201,21 +226,30 @@ module gi_egress
     endcase
   end
 
-  // Hold register and the frame waiting to start
+  // Hold register, look-ahead queue and the frame waiting to start
   logic synced;
   logic accept_open;
-  logic drop_rest;
+  logic dropping;
   logic hold_valid;
   beat_t hold_beat;
   logic [TagW-1:0] hold_tag;
   logic signed [WireTimeW-1:0] hold_wire_net;
   logic [ByteCountW-1:0] hold_bytes;
+  logic [BeatIndexW-1:0] hold_index;
   logic sending;
   logic [TagW-1:0] accept_tag;
 
   logic pend_correct;
   logic pend_two_step;
   gi_ing_rec_t pend_rec;
+
+  logic ahead_push;
+  logic ahead_pop;
+  logic ahead_full;
+  logic ahead_empty;
+  ahead_t ahead_head;
+  logic [$clog2(AheadDepth+1)-1:0] ahead_count;
+  ahead_t ahead_in;
 
   // Launch decision
   logic hold_first;
@@ -226,46 +260,80 @@ module gi_egress
   logic spacing_free;
   logic start;
   logic discard;
+  logic drop;
   logic launch;
-  logic underrun;
 
-  assign hold_first   = hold_valid && !sending;
+  assign hold_first   = hold_valid && !sending && !dropping;
   assign slot_time    = WireTimeW'({mac_slot_subns, SubnsShift'(0)});
   assign wire_free    = $signed(slot_time) >= wire_busy;
   assign spacing_free = !pend_correct || (spacing == '0);
   assign start        = hold_first && link_up && mac_ready && wire_free && spacing_free;
   assign discard      = hold_first && !link_up;
+  assign drop         = dropping && hold_valid;
   assign launch       = start || (sending && hold_valid && mac_ready);
 
-  // The beat behind a launched beat must be on the fabric in the same cycle
-  assign underrun     = launch && !hold_beat.last && !fab_valid;
+  // Beat behind the hold register
+  logic  next_valid;
+  beat_t next_beat;
 
-  // Fabric side
+  assign next_valid = !ahead_empty || fab_valid;
+  assign next_beat  = ahead_empty ? fab_beat : ahead_head.beat;
+
+  // Fabric side. A first beat waits for an empty queue and goes straight into the hold
+  // register, which keeps the queue to the rest of the frame being held.
   logic accept;
   logic accept_first;
   logic walk_take;
-  logic accept_drop;
-  logic store;
+  logic store_direct;
+  logic hold_load;
   logic hold_free;
+  logic first_room;
+  logic next_room;
+  logic fab_gap;
   logic [TagW-1:0] beat_tag;
 
-  assign hold_free    = !hold_valid || launch || discard;
-  assign fab_ready    = running && (!synced || drop_rest || hold_free);
-  assign accept       = fab_valid && fab_ready;
-  assign walk_take    = accept && (synced || fab_meta_valid);
-  assign accept_first = !accept_open;
-  assign accept_drop  = !walk_take || (accept_open && (drop_rest || discard));
-  assign store        = accept && !accept_drop;
-  assign beat_tag     = accept_first ? accept_tag + 1'b1 : accept_tag;
+  assign hold_free     = !hold_valid || launch || discard || drop;
+  assign first_room    = hold_free && ahead_empty;
+  assign next_room     = hold_free || !ahead_full;
+  assign fab_ready     = running && (!synced || (accept_open ? next_room : first_room));
+  assign accept        = fab_valid && fab_ready;
+  assign walk_take     = accept && (synced || fab_meta_valid);
+  assign accept_first  = !accept_open;
+  assign beat_tag      = accept_first ? accept_tag + 1'b1 : accept_tag;
+  assign store_direct  = walk_take && ahead_empty && hold_free;
+  assign ahead_push    = walk_take && !store_direct;
+  assign ahead_pop     = hold_free && !ahead_empty;
+  assign hold_load     = store_direct || ahead_pop;
+
+  // Ready cycle inside a frame without a beat
+  assign fab_gap       = synced && accept_open && fab_ready && !fab_valid;
+
+  assign ahead_in.beat = fab_beat;
+  assign ahead_in.tag  = beat_tag;
+
+  gi_fifo #(
+    .T    (ahead_t),
+    .Depth(AheadDepth)
+  ) u_ahead (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (ahead_push),
+    .wdata(ahead_in),
+    .full (ahead_full),
+    .pop  (ahead_pop),
+    .rdata(ahead_head),
+    .empty(ahead_empty),
+    .count(ahead_count)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       synced      <= 1'b0;
       accept_open <= 1'b0;
-      drop_rest   <= 1'b0;
       accept_tag  <= '0;
       hold_valid  <= 1'b0;
       sending     <= 1'b0;
+      dropping    <= 1'b0;
     end else begin
       if (accept && fab_meta_valid) begin
         synced <= 1'b1;
@@ -275,13 +343,7 @@ module gi_egress
         accept_tag  <= beat_tag;
       end
 
-      if (discard && !hold_beat.last && !(accept && fab_beat.last)) begin
-        drop_rest <= 1'b1;
-      end else if (accept && fab_beat.last) begin
-        drop_rest <= 1'b0;
-      end
-
-      if (store) begin
+      if (hold_load) begin
         hold_valid <= 1'b1;
       end else if (hold_free) begin
         hold_valid <= 1'b0;
@@ -290,15 +352,30 @@ module gi_egress
       if (launch) begin
         sending <= !hold_beat.last;
       end
+
+      // A discarded frame leaves the hold register one beat per cycle
+      if (discard || drop) begin
+        dropping <= !hold_beat.last;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (store) begin
-      hold_beat     <= fab_beat;
-      hold_tag      <= beat_tag;
-      hold_bytes    <= count_lanes(fab_beat.keep);
-      hold_wire_net <= beat_wire_net(count_lanes(fab_beat.keep), fab_beat.last);
+    if (hold_load) begin
+      hold_beat     <= next_beat;
+      hold_tag      <= ahead_empty ? beat_tag : ahead_head.tag;
+      hold_bytes    <= count_lanes(next_beat.keep);
+      hold_wire_net <= beat_wire_net(count_lanes(next_beat.keep), next_beat.last);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_index <= '0;
+    end else if (store_direct && accept_first) begin
+      hold_index <= '0;
+    end else if (hold_load && (hold_index != '1)) begin
+      hold_index <= hold_index + 1'b1;
     end
   end
 
@@ -306,14 +383,14 @@ module gi_egress
     if (!rst_n) begin
       pend_correct  <= 1'b0;
       pend_two_step <= 1'b0;
-    end else if (store && accept_first) begin
+    end else if (walk_take && accept_first) begin
       pend_correct  <= fab_correct;
       pend_two_step <= fab_ptp && fab_two_step;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (store && accept_first) begin
+    if (walk_take && accept_first) begin
       pend_rec <= fab_rec;
     end
   end
@@ -419,6 +496,56 @@ module gi_egress
     .info (walk)
   );
 
+  // Frame length on the fabric side with the FCS, counted like the walk so that both describe
+  // the frame of accept_tag
+  logic [OffsetW-1:0] fab_bytes;
+  logic [OffsetW:0] fab_bytes_sum;
+  logic long_enough;
+
+  assign fab_bytes_sum = {1'b0, fab_bytes} + (OffsetW + 1)'(count_lanes(fab_beat.keep));
+  assign long_enough   = {1'b0, fab_bytes} >= {1'b0, walk.ptp_offset} + (OffsetW + 1)'(PtpHeaderBytes + FcsBytes);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fab_bytes <= '0;
+    end else if (walk_take) begin
+      if (accept_first) begin
+        fab_bytes <= OffsetW'(count_lanes(fab_beat.keep));
+      end else if (fab_bytes_sum[OffsetW]) begin
+        fab_bytes <= '1;
+      end else begin
+        fab_bytes <= fab_bytes_sum[OffsetW-1:0];
+      end
+    end
+  end
+
+  // PTP header fields, read while their beat sits in the hold register. The walk has taken
+  // that beat already and still describes the same frame, because the next frame cannot enter
+  // before the hold register and the queue are empty.
+  lanes_t hold_lanes;
+  logic ptp_known;
+  logic [LaneW-1:0] version_lane;
+  logic [OffsetW-1:0] length_offset;
+  logic head_seen;
+  logic length_seen;
+  logic [MsgTypeW-1:0] head_type;
+  logic [3:0] head_version;
+  logic [LengthW-1:0] head_length;
+  logic head_ok;
+  logic length_ok;
+
+  assign hold_lanes    = lanes_t'(hold_beat.data);
+  assign ptp_known     = (walk.ptp_offset != '0);
+  assign version_lane  = walk.ptp_offset[LaneW-1:0] + LaneW'(1);
+  assign length_offset = walk.ptp_offset + OffsetW'(2);
+  assign head_seen     = hold_valid && ptp_known && (hold_index == BeatIndexW'(walk.ptp_offset[OffsetW-1:LaneW]));
+  assign length_seen   = hold_valid && ptp_known && (hold_index == BeatIndexW'(length_offset[OffsetW-1:LaneW]));
+  assign head_type     = hold_lanes[walk.ptp_offset[LaneW-1:0]][MsgTypeW-1:0];
+  assign head_version  = hold_lanes[version_lane][3:0];
+  assign head_length   = {hold_lanes[length_offset[LaneW-1:0]], hold_lanes[length_offset[LaneW-1:0]+LaneW'(1)]};
+  assign head_ok       = (head_type == pend_rec.msg_type) && (head_version == 4'(PtpVersion));
+  assign length_ok     = ({1'b0, head_length} >= min_length(pend_rec.msg_type));
+
   // Frame records. The walk result describes the frame of accept_tag one cycle after the
   // beat, and holds until the next first beat is taken.
   frame_t frames[Tags];
@@ -435,11 +562,20 @@ module gi_egress
           frames[tag].ptp_offset  <= walk.ptp_offset;
           frames[tag].csum_offset <= walk.udp_csum_offset;
         end
-        if (underrun && (hold_tag == TagW'(tag))) begin
+        if (accept_tag == TagW'(tag)) begin
+          frames[tag].long_enough <= long_enough;
+        end
+        if (head_seen && (hold_tag == TagW'(tag))) begin
+          frames[tag].head_ok <= head_ok;
+        end
+        if (length_seen && (hold_tag == TagW'(tag))) begin
+          frames[tag].length_ok <= length_ok;
+        end
+        if (fab_gap && (accept_tag == TagW'(tag))) begin
           frames[tag].underrun <= 1'b1;
         end
         if (walk_take && accept_first && (beat_tag == TagW'(tag))) begin
-          frames[tag] <= '{correct: fab_correct, msg_type: fab_rec.msg_type, udp: fab_rec.udp, default: '0};
+          frames[tag] <= '{correct: fab_correct, udp: fab_rec.udp, default: '0};
         end
       end
     end
@@ -452,8 +588,8 @@ module gi_egress
   logic next_short;
   logic [ByteCountW-1:0] next_bytes;
 
-  assign next_bytes = count_lanes(fab_beat.keep);
-  assign next_short = fab_valid && fab_beat.last && (next_bytes < ByteCountW'(FcsBytes));
+  assign next_bytes = count_lanes(next_beat.keep);
+  assign next_short = next_valid && next_beat.last && (next_bytes < ByteCountW'(FcsBytes));
 
   always_comb begin
     launch_fcs_mask = '0;
@@ -494,7 +630,6 @@ module gi_egress
   // Tail, check of the walk against the metadata and the control word
   line_t tail;
   frame_t tail_frame;
-  lanes_t tail_lanes;
   logic [BeatIndexW-1:0] tail_index_q;
   logic [BeatIndexW-1:0] tail_index;
   check_e check_q;
@@ -504,7 +639,6 @@ module gi_egress
   logic [LaneW-1:0] ptp_lane;
   logic [BeatIndexW-1:0] csum_beat;
   logic [LaneW-1:0] csum_lane;
-  logic [MsgTypeW-1:0] msg_type;
   logic header_ok;
   logic passed;
   logic [KeepW-1:0] cf_mask;
@@ -513,19 +647,20 @@ module gi_egress
 
   assign tail = line[LineStages];
   assign tail_frame = frames[tail.tag];
-  assign tail_lanes = lanes_t'(tail.beat.data);
   assign tail_index = tail.first ? '0 : (tail_index_q == '1) ? tail_index_q : tail_index_q + 1'b1;
   assign check_in = tail.first ? CheckPending : check_q;
   assign ptp_beat = BeatIndexW'(tail_frame.ptp_offset[OffsetW-1:LaneW]);
   assign ptp_lane = tail_frame.ptp_offset[LaneW-1:0];
   assign csum_beat = BeatIndexW'(tail_frame.csum_offset[OffsetW-1:LaneW]);
   assign csum_lane = tail_frame.csum_offset[LaneW-1:0];
-  assign msg_type = tail_lanes[ptp_lane][MsgTypeW-1:0];
-  assign header_ok  = tail_frame.walk_ptp && (tail_frame.walk_udp == tail_frame.udp)
-                    && (msg_type == tail_frame.msg_type);
+  assign header_ok  = tail_frame.walk_ptp && (tail_frame.walk_udp == tail_frame.udp) && tail_frame.head_ok
+                    && tail_frame.length_ok && tail_frame.long_enough;
 
   // The walk is settled one cycle after the beat behind the PTP header start is taken, which
-  // is before that header beat reaches the tail. A frame still unsettled there fails.
+  // is before that header beat reaches the tail. A frame still unsettled there fails. The
+  // length is known by then as well, because the fabric has handed over the fifth beat past
+  // the header beat within four cycles of its launch. Only a frame with a fabric gap can
+  // still be short of its end here, and it fails too.
   always_comb begin
     check_next = check_in;
     if (tail_frame.correct && (check_in == CheckPending)) begin
@@ -585,16 +720,17 @@ module gi_egress
     ctl.cf_value    <= '0;
   end
 
-  // Counters
-  logic frame_underrun;
+  // Counters. A frame with fabric gaps counts once, at its start or at its first gap after it,
+  // so a frame that is discarded never counts.
+  logic frame_gap;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frame_underrun <= 1'b0;
-    end else if (start) begin
-      frame_underrun <= underrun;
-    end else if (underrun) begin
-      frame_underrun <= 1'b1;
+      frame_gap <= 1'b0;
+    end else if (walk_take && accept_first) begin
+      frame_gap <= 1'b0;
+    end else if (fab_gap) begin
+      frame_gap <= 1'b1;
     end
   end
 
@@ -604,9 +740,9 @@ module gi_egress
     end else begin
       cnt.launched           <= start;
       cnt.link_down_discard  <= discard;
-      cnt.fabric_underrun    <= underrun && (start || !frame_underrun);
+      cnt.fabric_underrun    <= (start && (frame_gap || fab_gap)) || (fab_gap && sending && !frame_gap);
       cnt.header_mismatch    <= mismatch;
-      cnt.metadata_missing   <= store && accept_first && !fab_meta_valid;
+      cnt.metadata_missing   <= walk_take && accept_first && !fab_meta_valid;
       cnt.two_step_unhandled <= start && pend_two_step;
     end
   end
@@ -620,7 +756,7 @@ module gi_egress
 
   logic unused_inputs;
   assign unused_inputs = ^{
-    cfg, gen_valid, gen_beat, gen_meta, fab_meta, walk, pend_rec, hold_bytes[ByteCountW-1:FcsLaneW]
+    cfg, gen_valid, gen_beat, gen_meta, fab_meta, walk, pend_rec, hold_bytes[ByteCountW-1:FcsLaneW], ahead_count
   };
 
   // A testbench that provokes an underrun on purpose defines GI_ALLOW_UNDERRUN
@@ -631,9 +767,9 @@ module gi_egress
 `endif
 
 `ifndef SYNTHESIS
-  // Fabric contract, a beat in every granted cycle within a frame
+  // Fabric contract, a beat in every ready cycle within a frame
   a_fabric_beat_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) CheckUnderrun && launch && !hold_beat.last |-> fab_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) CheckUnderrun |-> !fab_gap);
 
   a_meta_on_first_beat :
   assert property (@(posedge clk) disable iff (!rst_n) synced && accept && fab_meta_valid |-> !accept_open);
@@ -651,8 +787,18 @@ module gi_egress
   a_no_ready_in_reset :
   assert property (@(posedge clk) !running |-> !fab_ready);
 
-  a_hold_room :
-  assert property (@(posedge clk) disable iff (!rst_n) store |-> hold_free);
+  // The hold register and the queue carry one frame, the one the walk describes
+  a_first_beat_direct :
+  assert property (@(posedge clk) disable iff (!rst_n) walk_take && accept_first |-> store_direct);
+
+  a_hold_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> hold_tag == accept_tag);
+
+  a_ahead_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) !ahead_empty |-> hold_valid && (ahead_head.tag == hold_tag));
+
+  a_ahead_not_first :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_push |-> accept_open);
 
   a_wire_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -708,6 +854,33 @@ module gi_egress
 
   a_tag_free :
   assert property (@(posedge clk) disable iff (!rst_n) walk_take && accept_first |-> !tag_in_line(beat_tag));
+
+  // When the PTP header beat of a frame marked for correction reaches the tail, its length
+  // flag is final: the frame is long enough, or its end was written along with the flag, or
+  // the fabric left a gap in it.
+  logic frame_ended[Tags];
+
+  always_ff @(posedge clk) begin
+    for (int tag = 0; tag < Tags; tag++) begin
+      if (accept_tag == TagW'(tag)) begin
+        frame_ended[tag] <= !accept_open;
+      end
+      if (walk_take && accept_first && (beat_tag == TagW'(tag))) begin
+        frame_ended[tag] <= 1'b0;
+      end
+    end
+  end
+
+  a_length_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   line_valid[LineStages] && tail_frame.correct && (check_in == CheckPending) && tail_frame.walk_done
+                   && tail_frame.walk_ptp && (tail_index == ptp_beat)
+                   |-> tail_frame.long_enough || frame_ended[tail.tag] || tail_frame.underrun);
+
+  // Lanes are rewritten only in a frame that holds the whole PTP header and its FCS
+  a_write_in_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   line_valid[LineStages] && (|(cf_mask | csum_mask)) |-> tail_frame.long_enough);
 
   // Wire rule on exact times, scaled by 17 * 25 * 2^16 so that a cycle (40/17 ns), a sub-cycle
   // step (2^-8 ns) and a byte (0.32 ns) are whole numbers. It is independent of the rounded

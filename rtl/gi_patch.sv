@@ -378,6 +378,37 @@ module gi_patch
                    s2_valid |-> ((s2_ctl.cf_mask | s2_ctl.csum_mask | s2_ctl.fcs_mask)
                                  & ~s2_beat.keep) == '0);
 
+  // Written lanes never meet the FCS. The first check takes the FCS lanes from the control
+  // word, the second finds them again from the end of the frame, which may start in the beat
+  // before the last one.
+  localparam int unsigned FcsBytes = 4;
+
+  logic [KeepW-1:0] s2_written;
+  logic [KeepW-1:0] s2_prev_written;
+  logic [ByteCountW-1:0] s2_bytes;
+  logic [KeepW-1:0] s2_end_lanes;
+  logic [KeepW-1:0] s2_prev_end_lanes;
+
+  assign s2_written = (s2_write ? s2_ctl.cf_mask : '0) | (s2_clear ? s2_ctl.csum_mask : '0);
+  assign s2_bytes = count_lanes(s2_beat.keep);
+  assign s2_end_lanes = s2_beat.last ? (s2_beat.keep & ~(s2_beat.keep >> FcsBytes)) : '0;
+  assign s2_prev_end_lanes = (s2_beat.last && (32'(s2_bytes) < FcsBytes)) ? ({KeepW{1'b1}} << (FcsBytes + 32'(s2_bytes)))
+                                                                         : '0;
+
+  always_ff @(posedge clk) begin
+    if (s2_valid) begin
+      s2_prev_written <= s2_written;
+    end
+  end
+
+  a_write_clear_of_fcs :
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> (s2_written & s2_ctl.fcs_mask) == '0);
+
+  a_write_clear_of_frame_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s2_valid |-> ((s2_written & s2_end_lanes) == '0)
+                                && (s2_first || ((s2_prev_written & s2_prev_end_lanes) == '0)));
+
   a_fixed_latency :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> ##PatchLatency mac_valid);
 
