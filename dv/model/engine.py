@@ -312,9 +312,10 @@ def egress(frame: bytes, record: Record | None, port: int, eg_stamp: int) -> Egr
         return Egress(frame, PASS, counts)
     if record.action == FORWARD and one_step_kind(record):
         info = walk(frame[:-4])
+        # The egress walk does not hold messageLength against the frame's length
         agrees = (
             info.ptp
-            and not info.truncated
+            and not info.header_short
             and not info.malformed
             and info.msg_type == record.msg_type
             and info.udp == bool(record.udp)

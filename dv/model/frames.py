@@ -189,6 +189,7 @@ class Walk:
     ptp_offset: int = 0
     udp_csum_offset: int = 0
     truncated: bool = False
+    header_short: bool = False
     malformed: bool = False
     msg_type: int = 0
     domain: int = 0
@@ -257,6 +258,7 @@ def walk(body: bytes) -> Walk:
     result.ptp_offset = ptp_offset
     if size < ptp_offset + PTP_HEADER_LEN:
         result.truncated = True
+        result.header_short = True
         return result
     header = body[ptp_offset : ptp_offset + PTP_HEADER_LEN]
     result.msg_type = header[0] & 0xF

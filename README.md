@@ -86,11 +86,9 @@ each step are listed in [tools/README.rst](tools/README.rst).
 - Around a link-down change the scoreboard accepts either outcome for frames near the window's edges, so an early
   discard there would pass. The discard counter is still checked exactly.
 - Register bits that the specification does not name are not checked to read 0.
-- A frame marked for one-step correction that the fabric cut inside its PTP header gets its FCS overwritten by
-  correctionField bytes (`top/test_corners.egress_correction_field_cut`, known failure).
-- A frame marked for correction whose egress walk finds a bad versionPTP, a short messageLength or a frame too short
-  for its header is corrected instead of passed untouched (`top/test_corners.egress_walk_truncated_or_malformed`,
-  known failure).
+- A fabric gap of more than about six cycles between a frame's PTP header beat and the fifth beat after it leaves
+  the egress walk without the frame's length when it must decide, so the frame is treated as a header mismatch and is
+  also poisoned for the underrun. No test provokes this.
 - The frame decode by a protocol dissector is not run yet.
 - The design has not been synthesized against the 425 MHz target with a make target yet (no `make synth`), and the
   RAM wrapper is not mapped to the ASAP7 macros. Ports with a combinational path to another port (`paddr` to
