@@ -366,52 +366,23 @@ def mixed_configs(configs, port, limit=1024):
 class StressScoreboard(Scoreboard):
     """Scoreboard that accepts the old or the new value of a register written while a frame passes."""
 
-    def fabric_received(self, port, data, raw):
-        env = self.env
-        record = engine.unpack_record(raw)
-        queue = self.rx[port]
-        while queue:
-            head = queue[0]
-            if data == head.item.frame and record.cls != Cls.OVERFLOW:
-                queue.popleft()
-                self.outcomes[port].append(("whole", len(data)))
-                expected = self.match(port, head, record)
-                if expected is None:
-                    expected = head.result
-                    problems = self.record_problems(record, expected.record)
-                    env.error(
-                        f"port {port}: ingress record differs from every register value the frame may see: "
-                        + "; ".join(problems)
-                        + f"\n  frame {data.hex()}"
-                    )
-                env.count(port, engine.ingress_counters(expected.cls, expected.stamp_missing))
-                self.forwarded += 1
-                self.checked[port][Cls(expected.cls).name] += 1
-                env.cover.ingress(port, head.item, expected)
-                return record
-            if port in self.allow_overflow and record.cls == Cls.OVERFLOW and head.item.frame.startswith(data):
-                queue.popleft()
-                self.outcomes[port].append(("cut", len(data)))
-                self.overflow_cut[port] += 1
-                env.count(port, {"rx_overflow": 1})
-                env.cover.classes[port].add(Cls.OVERFLOW.name)
-                if record.port != port:
-                    env.error(f"port {port}: overflow record names port {record.port}")
-                return record
-            if port in self.allow_overflow:
-                queue.popleft()
-                self.outcomes[port].append(("dropped", 0))
-                self.overflow_dropped[port] += 1
-                env.count(port, {"rx_overflow": 1})
-                continue
-            env.error(
-                f"port {port}: fabric frame of {len(data)} bytes (class {record.cls}) is not the next "
-                f"received frame ({len(head.item.frame)} bytes)\n  seen     {data.hex()}\n  expected {head.item.frame.hex()}"
+    def judge_record(self, port, head, record):
+        expected = self.match(port, head, record)
+        if expected is None:
+            expected = head.result
+            problems = self.record_problems(record, expected.record)
+            self.env.error(
+                f"port {port}: ingress record differs from every register value the frame may see: "
+                + "; ".join(problems)
+                + f"\n  frame {head.item.frame.hex()}"
             )
-            queue.popleft()
-            return None
-        env.error(f"port {port}: unexpected fabric frame {data.hex()}")
-        return None
+        return expected
+
+    def ingress_checked(self, port, head, expected):
+        self.env.cover.ingress(port, head.item, expected)
+
+    def ingress_cut(self, port):
+        self.env.cover.classes[port].add(Cls.OVERFLOW.name)
 
     def match(self, port, head, record):
         env = self.env

@@ -626,34 +626,48 @@ class Scoreboard:
         item.age = age
         self.rx[item.port].append(Expected(item, result, n, env.cfg_version))
 
+    def judge_record(self, port, head, record):
+        """The expected ingress result that the record is checked against, with its errors reported."""
+        env = self.env
+        expected = head.result
+        problems = self.record_problems(record, expected.record)
+        if problems and head.cfg_version != env.cfg_version:
+            # A register written while the frame came in may give it the old or the new value
+            item = head.item
+            later = engine.ingress(item.frame, port, item.error_beat is not None, item.age, item.tag_cycle, item.subns, env.cfg)
+            if not self.record_problems(record, later.record):
+                expected, problems = later, []
+        if problems:
+            env.error(f"port {port}: ingress record differs: " + "; ".join(problems))
+        return expected
+
+    def ingress_checked(self, port, head, expected):
+        """Hook for a frame that reached the fabric whole."""
+
+    def ingress_cut(self, port):
+        """Hook for a frame that reached the fabric cut by overflow."""
+
     def fabric_received(self, port, data, raw):
         env = self.env
         record = engine.unpack_record(raw)
         queue = self.rx[port]
         while queue:
             head = queue[0]
-            expected = head.result
             if data == head.item.frame and record.cls != Cls.OVERFLOW:
                 queue.popleft()
                 self.outcomes[port].append(("whole", len(data)))
-                problems = self.record_problems(record, expected.record)
-                if problems and head.cfg_version != env.cfg_version:
-                    # A register written while the frame came in may give it the old or the new value
-                    item = head.item
-                    later = engine.ingress(item.frame, port, item.error_beat is not None, item.age, item.tag_cycle, item.subns, env.cfg)
-                    if not self.record_problems(record, later.record):
-                        expected, problems = later, []
-                if problems:
-                    env.error(f"port {port}: ingress record differs: " + "; ".join(problems))
+                expected = self.judge_record(port, head, record)
                 env.count(port, engine.ingress_counters(expected.cls, expected.stamp_missing))
                 self.forwarded += 1
                 self.checked[port][Cls(expected.cls).name] += 1
+                self.ingress_checked(port, head, expected)
                 return record
             if port in self.allow_overflow and record.cls == Cls.OVERFLOW and head.item.frame.startswith(data):
                 queue.popleft()
                 self.outcomes[port].append(("cut", len(data)))
                 self.overflow_cut[port] += 1
                 env.count(port, {"rx_overflow": 1})
+                self.ingress_cut(port)
                 if record.port != port:
                     env.error(f"port {port}: overflow record names port {record.port}")
                 return record
