@@ -132,15 +132,6 @@ module gi_egress
     logic [FcsLaneW-1:0] fcs_lane;
   } line_t;
 
-  function automatic logic [ByteCountW-1:0] count_lanes(input logic [KeepW-1:0] lanes);
-    logic [ByteCountW-1:0] total;
-    total = '0;
-    for (int lane = 0; lane < KeepW; lane++) begin
-      total = total + ByteCountW'(lanes[lane]);
-    end
-    return total;
-  endfunction
-
   // Lanes at or above a lane index
   function automatic logic [KeepW-1:0] lanes_from(input logic [LaneW-1:0] lane);
     return {KeepW{1'b1}} << lane;
@@ -149,13 +140,9 @@ module gi_egress
   // Smallest messageLength of each messageType, one bit wider than the field so that an
   // unknown type is never long enough
   function automatic logic [LengthW:0] min_length(input logic [MsgTypeW-1:0] msg_type);
-    case (msg_type)
-      MsgSync, MsgDelayReq, MsgFollowUp, MsgSignaling: min_length = 17'd44;
-      MsgManagement: min_length = 17'd48;
-      MsgDelayResp, MsgPdelayReq, MsgPdelayResp, MsgPdelayRespFollowUp: min_length = 17'd54;
-      MsgAnnounce: min_length = 17'd64;
-      default: min_length = 17'h1_0000;
-    endcase
+    logic [7:0] shortest;
+    shortest = ptp_min_length(msg_type);
+    return (shortest == '0) ? {1'b1, LengthW'(0)} : (LengthW + 1)'(shortest);
   endfunction
 
   // Wire time of a beat, with the gap behind a last beat, less one cycle. A table of
@@ -364,8 +351,8 @@ module gi_egress
     if (hold_load) begin
       hold_beat     <= next_beat;
       hold_tag      <= ahead_empty ? beat_tag : ahead_head.tag;
-      hold_bytes    <= count_lanes(next_beat.keep);
-      hold_wire_net <= beat_wire_net(count_lanes(next_beat.keep), next_beat.last);
+      hold_bytes    <= keep_bytes(next_beat.keep);
+      hold_wire_net <= beat_wire_net(keep_bytes(next_beat.keep), next_beat.last);
     end
   end
 
@@ -502,7 +489,7 @@ module gi_egress
   logic [OffsetW:0] fab_bytes_sum;
   logic long_enough;
 
-  assign fab_bytes_sum = {1'b0, fab_bytes} + (OffsetW + 1)'(count_lanes(fab_beat.keep));
+  assign fab_bytes_sum = {1'b0, fab_bytes} + (OffsetW + 1)'(keep_bytes(fab_beat.keep));
   assign long_enough   = {1'b0, fab_bytes} >= {1'b0, walk.ptp_offset} + (OffsetW + 1)'(PtpHeaderBytes + FcsBytes);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -510,7 +497,7 @@ module gi_egress
       fab_bytes <= '0;
     end else if (walk_take) begin
       if (accept_first) begin
-        fab_bytes <= OffsetW'(count_lanes(fab_beat.keep));
+        fab_bytes <= OffsetW'(keep_bytes(fab_beat.keep));
       end else if (fab_bytes_sum[OffsetW]) begin
         fab_bytes <= '1;
       end else begin
@@ -588,7 +575,7 @@ module gi_egress
   logic next_short;
   logic [ByteCountW-1:0] next_bytes;
 
-  assign next_bytes = count_lanes(next_beat.keep);
+  assign next_bytes = keep_bytes(next_beat.keep);
   assign next_short = next_valid && next_beat.last && (next_bytes < ByteCountW'(FcsBytes));
 
   always_comb begin

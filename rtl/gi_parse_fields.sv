@@ -37,11 +37,6 @@ module gi_parse_fields
   localparam logic [3:0] VersionPtp = 4'd2;
   localparam logic [7:0] FcsBytes = 8'd4;
 
-  // Shortest messageLength of each message type
-  localparam logic [7:0] LengthEvent = 8'd44;
-  localparam logic [7:0] LengthManagement = 8'd48;
-  localparam logic [7:0] LengthPeer = 8'd54;
-  localparam logic [7:0] LengthAnnounce = 8'd64;
 
   logic [DataW-1:0] prev_q;
   logic [7:0][7:0] word;
@@ -77,15 +72,8 @@ module gi_parse_fields
   assign length = {word[2], word[3]};
 
   always_comb begin
-    known = 1'b1;
-    length_min = LengthEvent;
-    case (word[0][3:0])
-      MsgSync, MsgDelayReq, MsgFollowUp, MsgSignaling: length_min = LengthEvent;
-      MsgManagement: length_min = LengthManagement;
-      MsgDelayResp, MsgPdelayReq, MsgPdelayResp, MsgPdelayRespFollowUp: length_min = LengthPeer;
-      MsgAnnounce: length_min = LengthAnnounce;
-      default: known = 1'b0;
-    endcase
+    length_min = ptp_min_length(word[0][3:0]);
+    known = (length_min != '0);
     for (int entry = 0; entry < NumDomains; entry++) begin
       domain_match[entry] = domains[entry].valid && (domains[entry].number == word[4]);
     end

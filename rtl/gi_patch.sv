@@ -34,15 +34,6 @@ module gi_patch
 
   typedef logic [KeepW-1:0][7:0] lanes_t;
 
-  // Byte count of the lanes ahead of the FCS, which are a prefix of the valid lanes
-  function automatic logic [ByteCountW-1:0] count_lanes(input logic [KeepW-1:0] lanes);
-    logic [ByteCountW-1:0] total;
-    total = '0;
-    for (int lane = 0; lane < KeepW; lane++) begin
-      total = total + ByteCountW'(lanes[lane]);
-    end
-    return total;
-  endfunction
 
   // Stage 1, input register
   logic s1_valid;
@@ -70,7 +61,7 @@ module gi_patch
     if (in_valid) begin
       s1_beat        <= in_beat;
       s1_ctl         <= ctl;
-      s1_plain_bytes <= count_lanes(in_beat.keep & ~ctl.fcs_mask);
+      s1_plain_bytes <= keep_bytes(in_beat.keep & ~ctl.fcs_mask);
     end
   end
 
@@ -390,7 +381,7 @@ module gi_patch
   logic [KeepW-1:0] s2_prev_end_lanes;
 
   assign s2_written = (s2_write ? s2_ctl.cf_mask : '0) | (s2_clear ? s2_ctl.csum_mask : '0);
-  assign s2_bytes = count_lanes(s2_beat.keep);
+  assign s2_bytes = keep_bytes(s2_beat.keep);
   assign s2_end_lanes = s2_beat.last ? (s2_beat.keep & ~(s2_beat.keep >> FcsBytes)) : '0;
   assign s2_prev_end_lanes = (s2_beat.last && (32'(s2_bytes) < FcsBytes)) ? ({KeepW{1'b1}} << (FcsBytes + 32'(s2_bytes)))
                                                                          : '0;

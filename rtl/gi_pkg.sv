@@ -352,4 +352,25 @@ package gi_pkg;
     logic saturated;
   } gi_patch_cnt_t;
 
+  // Bytes held by the valid lanes of a beat
+  function automatic logic [$clog2(KeepW+1)-1:0] keep_bytes(input logic [KeepW-1:0] keep);
+    logic [$clog2(KeepW+1)-1:0] total;
+    total = '0;
+    for (int lane = 0; lane < KeepW; lane++) begin
+      total = total + ($clog2(KeepW + 1))'(keep[lane]);
+    end
+    return total;
+  endfunction
+
+  // Shortest messageLength of each messageType, 0 for a type the engine does not know
+  function automatic logic [7:0] ptp_min_length(input logic [MsgTypeW-1:0] msg_type);
+    case (msg_type)
+      MsgSync, MsgDelayReq, MsgFollowUp, MsgSignaling: return 8'd44;
+      MsgManagement: return 8'd48;
+      MsgDelayResp, MsgPdelayReq, MsgPdelayResp, MsgPdelayRespFollowUp: return 8'd54;
+      MsgAnnounce: return 8'd64;
+      default: return 8'd0;
+    endcase
+  endfunction
+
 endpackage
