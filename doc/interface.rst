@@ -4,14 +4,14 @@ Giessen-PTP interface specification
 Giessen-PTP sits between the eight MACs of a 25 Gb/s bridge and its switch fabric. Every frame from a MAC passes through
 the engine on its way to the fabric, and every frame from the fabric passes through it on its way to a MAC. The engine
 stamps PTP event frames as they arrive, sends a record with each frame to the fabric, and rewrites the correctionField
-of one-step event frames as they leave, so that the correction carries the time the frame spent in the bridge.
+of one-step event frames as they leave, so that the correction carries the time the frame spent in the bridge. A
+two-step Sync leaves untouched, and its residence on each port is carried over to the matching Follow_Up. The engine
+also measures the link to each neighbor with peer-delay exchanges and steers its own hardware clock to an upstream
+grandmaster.
 
 This document specifies what is seen at the ports and registers. It is written so that a testbench can predict every
 output bit from the inputs. Where two requests can meet on one register or resource, the outcome is stated, or the
 document says that the order is free.
-
-Two-step forwarding (tracker), peer delay and the servo are specified in the last section as rules for the parts that
-are not built yet. Until they are, two-step frames pass through untouched and are counted.
 
 Clock and reset
 ---------------
@@ -119,6 +119,10 @@ arrays indexed by port number (0 to 7).
 
 The struct types are defined in ``rtl/gi_pkg.sv``. Byte lane ``i`` of a beat is ``tdata[8*i+7:8*i]`` and is qualified
 by ``tkeep[i]``. Lane 0 holds the earliest byte. Frames on every stream carry their 4-byte FCS.
+
+Every output is driven from a flop or from logic that only flops feed, so no input reaches an output in the same
+cycle. In particular ``fab_tx_tready`` does not depend on ``mac_tx_tready`` or ``fab_tx_tvalid`` of the same cycle,
+and ``prdata``, ``pslverr`` and ``pready`` do not depend on the APB inputs of the same cycle.
 
 Time formats
 ------------
@@ -257,13 +261,19 @@ specified. For any other class only ``cls``, ``port`` and ``action`` (Forward) a
    * - ``cf_in``
      - correctionField of the frame
    * - ``rr``
-     - ``DOMAIN_RR`` of the domain index
+     - the rate ratio in force for the domain index (see the rate ratio rules under the servo)
    * - ``link_delay``
-     - ``LINK_DELAY(port)`` for a Sync or Follow_Up on a port whose ``PORT_MODE.p2p`` is set, otherwise 0
+     - the link delay in force for the port, for a Sync or Follow_Up on a port whose ``PORT_MODE.p2p`` is set,
+       otherwise 0
    * - ``action``
      - Discard for Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up on a p2p port, otherwise Forward
    * - ``handle_valid``, ``handle``
-     - 0 and unspecified until the tracker is built
+     - the tracker's answer for a two-step Sync, a two-step Pdelay_Resp, a Follow_Up or a Pdelay_Resp_Follow_Up
+       (see two-step forwarding), otherwise 0. The value of a handle is unspecified.
+
+The link delay in force for port ``p`` is ``LINK_DELAY(p)``, or the measured meanLinkDelay when
+``PORT_MODE.ld_measured`` is set (0 until the first exchange completes). The rate ratio in force for domain ``d`` is
+``DOMAIN_RR(d)``, or the ratio the servo measured when ``DOMAIN_CFG.rr_measured`` is set and a measured ratio exists.
 
 Registers that feed the record (domain table, rate ratios, port mode and calibration) are read while the frame is
 received. A write that lands while a frame is received may give that frame either the old or the new value. The order
@@ -298,8 +308,14 @@ For each frame the engine walks the headers again, by the rules above, and decid
      - Action
    * - class Ptp, action Forward, Sync with twoStepFlag 0, Delay_Req, Pdelay_Req, or Pdelay_Resp with twoStepFlag 0
      - one-step correction
-   * - class Ptp, two-step Sync or Pdelay_Resp, Follow_Up, Pdelay_Resp_Follow_Up
-     - pass untouched, count ``tx_two_step_unhandled`` (until the tracker is built)
+   * - class Ptp, action Forward, two-step Sync or two-step Pdelay_Resp, with a handle
+     - pass untouched, residence to the tracker
+   * - class Ptp, action Forward, two-step Sync or two-step Pdelay_Resp, without a handle
+     - pass untouched, count ``tx_two_step_unhandled``
+   * - class Ptp or UnknownDomain, action Forward, Follow_Up or Pdelay_Resp_Follow_Up, with a handle
+     - Follow_Up update, or drop
+   * - class Ptp, action Forward, Follow_Up or Pdelay_Resp_Follow_Up, without a handle
+     - drop, count ``tx_follow_up_dropped``
    * - anything else
      - pass untouched
 
@@ -365,6 +381,94 @@ The same pipeline will serve the tracker and peer delay with two further kinds o
 ``sat64(RHE(R * rr / 2^40))``. A turnaround request returns ``sat64(CF_in + R)``, with the ratio taken as exactly 1, so
 it is never poisoned by ``rr``.
 
+Two-step forwarding
+-------------------
+
+A two-step Sync leaves every port untouched, and its Follow_Up carries the Sync's residence on that port. The
+tracker links the two. It holds 256 entries, each keyed by the message kind, domainNumber, ingress port,
+sourcePortIdentity and sequenceId of a two-step Sync. The kind is 0 for Sync and Follow_Up and 1 for Pdelay_Resp and
+Pdelay_Resp_Follow_Up. Pdelay messages of kind 1 are tracked only where they are forwarded, that is on ports whose
+``PORT_MODE.p2p`` is clear. Everything below that says Sync and Follow_Up holds for kind 1 in the same way.
+
+At ingress, before the frame's last beat leaves toward the fabric:
+
+* A Sync of class Ptp with twoStepFlag 1 asks for an entry. The frame's record carries the handle of the new entry,
+  or no handle when the tracker refuses.
+* A Follow_Up of class Ptp or UnknownDomain looks up the entry of its key, whatever the domain table holds. The
+  record carries the entry's handle on a hit, and no handle on a miss.
+
+On egress port ``j``, a two-step Sync copy with a handle passes untouched and its residence
+``sat64(RHE(R * rr / 2^40))`` is stored in slot ``j`` of its entry, where ``R`` and ``rr`` are taken exactly as for a
+one-step correction. A copy that would be poisoned, or whose headers disagree with its metadata, stores nothing. A
+Follow_Up copy with a handle waits until the slot of its Sync's copy on port ``j`` is written, reads the slot and
+leaves with::
+
+   CF_out = sat64( CF_in + residence + LD )
+
+where ``CF_in`` and ``LD`` are the Follow_Up's own correctionField and record ``link_delay``. A slot that was never
+stamped, or was already read, drops the copy. Every dropped Follow_Up copy advances ``tx_follow_up_dropped``. A
+Follow_Up copy that saturates advances ``tx_saturated``, and every updated copy advances ``tx_corrected``. A Follow_Up
+copy whose headers disagree with its metadata passes untouched and advances ``tx_header_mismatch``. The fabric keeps
+each domain's Syncs and Follow_Ups in ingress order on every egress port, so a Follow_Up copy always reaches port
+``j`` after the Sync copy it belongs to.
+
+Tracker rules
+~~~~~~~~~~~~~
+
+The signature of a key is its kind, domainNumber, ingress port and sequenceId, exactly, plus an 8-bit hash of the
+sourcePortIdentity: the XOR of its ten bytes. An entry is live from its allocation until it retires or ages out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - Sync asks for an entry, a live entry has the same key
+     - no handle, ``trk_ambiguous``; the live entry is marked ambiguous, and later lookups of it miss. Follow_Ups
+       that already hold its handle keep it.
+   * - Sync asks for an entry, a live entry has the same signature and another key
+     - no handle, ``trk_refused_collision``; the live entry is unchanged
+   * - Sync asks for an entry, all 256 entries are live
+     - no handle, ``trk_refused_full``
+   * - Sync asks for an entry otherwise
+     - a free entry is allocated with a new handle, ``trk_alloc``
+   * - Follow_Up lookup, a live entry has its key and is not ambiguous
+     - the entry is marked matched and its handle returned, ``trk_lookup_hit``
+   * - Follow_Up lookup otherwise
+     - no handle, ``trk_lookup_miss``
+   * - Sync copy stamped on port ``j``
+     - slot ``j`` holds the residence and is marked stamped
+   * - Follow_Up copy read on port ``j``
+     - hit when slot ``j`` is stamped and not read before; slot ``j`` is marked read and port ``j`` done
+   * - Follow_Up copy dropped, discarded for a down link, or passed untouched on port ``j``
+     - port ``j`` done
+   * - every port of the Follow_Up's destination mask done, entry matched
+     - the entry retires and is free, ``trk_retired``
+   * - a handle of an entry that has retired or aged out since
+     - the operation changes nothing, ``trk_stale``; a Follow_Up copy is dropped
+   * - a live entry older than ``TRK_AGE_LIMIT`` ticks
+     - the entry ages out and is free, ``trk_aged``
+
+A tick is 256 cycles. An entry ages out between ``TRK_AGE_LIMIT`` and ``TRK_AGE_LIMIT + 2`` ticks after its
+allocation. A limit of 0 turns aging off. A live entry is never taken by a new Sync, so an ambiguous entry stays live
+until it ages out. The number of live entries reads in ``TRK_LIVE``.
+
+Tracker unit interface
+~~~~~~~~~~~~~~~~~~~~~~
+
+The tracker's own testbench drives the unit ``gi_trk`` at its ports. Its ingress side has a request stream per port
+(``req_valid``, ``req``, ``req_ready``, with ``gi_trk_req_t``: op ``TrkAlloc`` or ``TrkLookup`` and the key) and
+an answer per request (``rsp_valid``, ``rsp``), in request order for each port, at most 24 cycles after the
+request's handshake. A request is held until ``req_ready``. Its egress side takes at most one operation per port and
+cycle (``egr_valid``, ``egr`` with ``gi_trk_egr_t``) and never stalls: ``TrkEgrStamp`` with a residence,
+``TrkEgrRead`` and ``TrkEgrRelease``, each with the handle and the Follow_Up's destination mask. A read is answered
+on ``slot_valid`` and ``slot`` of the same port exactly ``TrkReadLatency`` (2) cycles later.
+
+Operations take effect in the order they are accepted: an ingress request in the cycle of its handshake, after the
+egress operations of that cycle, and egress operations in the cycle they are presented, in port order. A retirement
+takes effect in the cycle of the operation that completes it, so a request accepted in the next cycle can reuse the
+entry. Aging takes effect in a cycle of its window.
+
 Rewriting the frame
 -------------------
 
@@ -389,8 +493,8 @@ slots granted ``RL`` cycles ahead are known when the slot is granted. In cycle `
 
    Lead(m + 1) = Lead(m) + IncNom + PHC_FREQ(m) + slew(m) + step(m)
 
-where ``PHC_FREQ(m)`` is the register value in cycle ``m``, ``slew(m)`` is the slew word while a slew runs, and
-``step(m)`` is a commanded step. For ``0 <= n < RL`` the published time is ``n * IncNom``. A register write in access
+where ``PHC_FREQ(m)`` is the frequency word in force in cycle ``m`` (the register, or the servo's output while the
+servo is enabled), ``slew(m)`` is the slew word while a slew runs, and ``step(m)`` is a commanded step. For ``0 <= n < RL`` the published time is ``n * IncNom``. A register write in access
 cycle ``w`` is in force from cycle ``w + 1``, so it reaches the published time from cycle ``w + 2 + RL`` on. The
 nanoseconds stay below 10^9, and the carry goes into the seconds.
 
@@ -417,12 +521,163 @@ reset ends is not an edge.
 The PHC never runs backward except on a commanded step, because the frequency and slew words together can take at
 most 1 ns from the increment.
 
+Peer delay
+----------
+
+Each port whose ``PORT_MODE.p2p`` is set runs the peer-delay mechanism toward its neighbor. The engine consumes every
+Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up received on such a port (record action Discard), answers the
+requests, and, where ``PDLY_CFG.enable`` is set, sends its own requests and measures meanLinkDelay and
+neighborRateRatio. On a port whose ``PORT_MODE.p2p`` is clear, Pdelay messages are forwarded like other frames and
+the engine neither answers nor sends any.
+
+All peer-delay stamps of the engine are FRT stamps without the asymmetry: ``t1`` and ``t3`` are the egress stamps
+``T_eg`` of the frames it sends, and ``t2`` and ``t4`` the ingress stamps of the frames it receives, taken as
+``T_in`` without the ``ASYMMETRY`` term. A step of the PHC therefore never disturbs an exchange. A timestamp read from
+a received message is ``(seconds * 10^9 + nanoseconds) * 2^16``. A timestamp the engine writes into a message is its
+FRT stamp ``T`` split as seconds ``floor(T / (10^9 * 2^16))`` and nanoseconds ``floor(T / 2^16) mod 10^9``, and the
+fraction ``T mod 2^16`` goes into a correctionField as stated below.
+
+Generated frames
+~~~~~~~~~~~~~~~~
+
+The engine builds its Pdelay frames itself, with a correct FCS, and sends each on its port ahead of the next fabric
+frame. They carry no VLAN tag. Over Layer 2 the destination is 01-80-C2-00-00-0E and the EtherType 0x88F7. Over UDP
+the destination is 01-00-5E-00-00-6B, followed by an IPv4 header (0x45, DSCP 0, total length, identification 0,
+flags and fragment offset 0, TTL 1, protocol 17, header checksum, source ``IPV4_ADDR``, destination 224.0.0.107) and
+a UDP header (ports 319 to 319, length, checksum 0). The source address is ``MAC_ADDR(p)``. A request goes out in
+the transport of ``PDLY_CFG.udp``, and a response in the transport of the request it answers.
+
+The PTP header of a generated message has transportSpecific 0, versionPTP 2, messageLength 54, domainNumber 0 for a
+request and the request's domainNumber for a response, flagField 0 except twoStepFlag as below, sourcePortIdentity
+``CLOCK_ID`` with portNumber ``p + 1``, controlField 5 and logMessageInterval 0x7F. All reserved bytes are 0. A
+request carries a zero originTimestamp. Its sequenceId starts at 0 after reset and advances by one with every request
+the port sends.
+
+Responder
+~~~~~~~~~
+
+A Pdelay_Req of class Ptp or UnknownDomain with a stamp, received on a p2p port, is answered on the same port with a
+Pdelay_Resp carrying the request's sequenceId and domainNumber and, as requestingPortIdentity, the request's
+sourcePortIdentity. ``PORT_MODE.two_step_responder`` selects the form:
+
+* One-step (the default): twoStepFlag 0, requestReceiptTimestamp 0, and the correctionField
+  ``sat64(CF_req + t3 - t2)``, where ``CF_req`` is the request's correctionField. This is a turnaround request to the
+  correction pipeline, so it follows the correction rule with the ratio exactly 1 and no link delay, and a
+  turnaround that is negative or reaches 2^40 poisons the response.
+* Two-step: the Pdelay_Resp has twoStepFlag 1, requestReceiptTimestamp ``t2`` and correctionField
+  ``-(t2 mod 2^16)``. Once it has left, a Pdelay_Resp_Follow_Up follows with the same sequenceId, domainNumber and
+  requestingPortIdentity, responseOriginTimestamp ``t3`` and correctionField ``CF_req + (t3 mod 2^16)``. A
+  Pdelay_Resp discarded for a down link gets no Pdelay_Resp_Follow_Up.
+
+A request that arrives while the port still answers an earlier one waits, and the port holds up to two. A further
+request is not answered and advances ``pdly_discarded``. Every Pdelay_Resp that leaves advances ``pdly_resp_sent``.
+
+Requester
+~~~~~~~~~
+
+A port with ``PDLY_CFG.enable`` sends a Pdelay_Req every ``PDLY_INTERVAL`` cycles, the first one ``PDLY_INTERVAL``
+cycles after the enable is written, and counts each that leaves in ``pdly_req_sent``. The exchange of a request is
+open until its response is complete or ``PDLY_TIMEOUT`` cycles have passed since the request left; a timeout advances
+``pdly_timeouts``. Sending a new request closes the exchange of the one before.
+
+A Pdelay_Resp belongs to the open exchange when it arrives on the port with a stamp, carries the request's sequenceId
+and has the requestingPortIdentity ``CLOCK_ID``, ``p + 1``. With twoStepFlag 0 it completes the exchange. With
+twoStepFlag 1 the exchange completes with the Pdelay_Resp_Follow_Up that carries the same sequenceId,
+requestingPortIdentity and sourcePortIdentity as the Pdelay_Resp. Any other response message received on the port is
+ignored and advances ``pdly_discarded``.
+
+A completed exchange gives the sample (all values in 2^-16 ns, ``nRR`` in Q2.40)::
+
+   X = (t4 - t1) * nRR - ((t3 - t2) + CF_resp + CF_follow_up) * 2^40
+   D = floor( X / 2^41 )
+
+where ``t2`` and ``t3`` are the received timestamps (0 for a one-step response), ``CF_resp`` and ``CF_follow_up`` the
+correctionFields of the Pdelay_Resp and Pdelay_Resp_Follow_Up (0 for a one-step response without one), and ``nRR``
+the port's neighborRateRatio in force. A sample with ``t4 - t1`` (mod 2^64) at or above 2^40, or with ``D`` outside
+``[0, 2^32)``, is discarded and advances ``pdly_discarded``. Otherwise it updates meanLinkDelay ``M`` and advances
+``pdly_exchanges``. The first sample after reset or after the requester is enabled sets ``M = D``, and each later one
+sets ``M = M + floor((D - M) / 2^s)`` with ``s = PDLY_CFG.avg_shift``.
+
+neighborRateRatio is measured over a window of ``N = PDLY_CFG.window`` exchanges (a window of 0 counts as 1). Every
+completed two-step exchange whose ``t3`` is not zero takes part. The first becomes the anchor ``(t3a, t4a)``. The
+``N``-th after the anchor gives::
+
+   nRR = floor( (t3 - t3a) * 2^40 / (t4 - t4a) )
+
+and becomes the next anchor. A ratio outside ``[2^39, 3 * 2^39)`` is discarded and advances ``pdly_discarded``. An
+exchange whose responder sourcePortIdentity differs from the anchor's restarts the window with itself as the anchor.
+Until a ratio is measured, ``nRR`` is exactly 1.0 (2^40). The new ``nRR`` applies to samples of later exchanges. The
+meanLinkDelay, its valid bit and ``nRR`` read in ``MEAN_LINK_DELAY`` and ``NRR``.
+
+Servo
+-----
+
+The servo pairs each domain's Syncs with their Follow_Ups on the domain's upstream port, ``DOMAIN_CFG.upstream_port``.
+From the pairs it measures the domain's rate ratio to the grandmaster and, for the slave domain ``SERVO_CFG.domain``,
+steers the PHC.
+
+A Sync or Follow_Up takes part when it is received on the upstream port of a valid domain entry, with class Ptp, that
+domain's index and a stamp. A one-step Sync forms a pair by itself with ``t1 = originTimestamp + CF_sync``. A
+two-step Sync is held until a Follow_Up with its sequenceId and sourcePortIdentity arrives, which forms the pair
+with ``t1 = preciseOriginTimestamp + CF_sync + CF_follow_up``. A domain holds one two-step Sync, and a newer Sync
+replaces it. A Follow_Up that matches no held Sync is ignored. Timestamps are read as under peer delay, so ``t1`` is
+in 2^-16 ns. The pair's receive stamps are those of its Sync: the FRT stamp ``T_in`` without the asymmetry for the
+rate ratio, and the PHC stamp, which includes the asymmetry, for the offset.
+
+Rate ratio
+~~~~~~~~~~
+
+Each domain measures its rate ratio over a window of ``N = DOMAIN_CFG.rr_window`` pairs (0 counts as 1). The first
+pair after reset, after the entry is written, or from a new sourcePortIdentity becomes the anchor ``(t1a, Ta)``. The
+``N``-th pair after the anchor gives::
+
+   rr = floor( (t1 - t1a) * 2^40 / (T_in - Ta) )
+
+and becomes the next anchor. A ratio outside ``[2^39, 3 * 2^39)`` is discarded. A new ratio is in force from the
+cycle after it is computed. When the grandmaster's sourcePortIdentity changes, the window restarts and the last
+ratio stays in force until the new window gives one. The measured ratio reads in ``RR_MEAS(d)``. A step of the PHC
+does not disturb the window, because ``T_in`` is an FRT stamp.
+
+Offset and loop
+~~~~~~~~~~~~~~~
+
+While ``SERVO_CFG.enable`` is set, every pair of the slave domain gives the offset (slave minus master)::
+
+   offset = t2 - t1 - pathDelay
+
+where ``t2`` is the Sync's PHC stamp as ``(seconds * 10^9 + nanoseconds) * 2^16 + fraction`` and ``pathDelay`` is
+``SERVO_PATH_DELAY`` when ``SERVO_CFG.path_delay_register`` is set and otherwise the link delay in force of the
+upstream port. The offset is handled in this order:
+
+#. A pair whose Sync stamp carries another step epoch than the current one, or that follows a step the servo
+   commanded and still carries the epoch from before it, is discarded (``servo_pairs_discarded``).
+#. When ``SERVO_STEP_THRESHOLD`` is not 0 and ``|offset|`` exceeds it (in ns), the servo commands a PHC step of
+   ``S = floor(-offset / 2^16)`` ns, that is ``PHC_STEP`` seconds ``floor(S / 10^9)`` and nanoseconds
+   ``S mod 10^9``, counts ``servo_steps`` and restarts the loop.
+#. When ``SERVO_OUTLIER`` is not 0, the loop has accepted a sample since its start, ``|offset - offset_prev|``
+   exceeds it (in ns), and fewer than ``SERVO_OUTLIER_RUN`` samples in a row were rejected, the sample is rejected
+   (``servo_outliers``). ``offset_prev`` is the last accepted offset.
+#. Otherwise the sample is accepted (``servo_samples``). With ``x[k] = -offset`` saturated to the signed 32-bit range::
+
+      y[k] = clamp( y[k-1] + floor( (a * x[k] - b * x[k-1]) / 2^16 ), -FREQ_LIMIT, FREQ_LIMIT )
+
+   where ``a = SERVO_KA`` and ``b = SERVO_KB`` are unsigned, and ``FREQ_LIMIT = SERVO_FREQ_LIMIT``. A clamped result
+   advances ``servo_clamped``. The gains follow the discrete PI law ``y[k] = y[k-1] + KR((1 + T/Tn) x[k] - x[k-1])``,
+   so ``a = KR (1 + T/Tn)`` and ``b = KR`` in units of 2^-16.
+
+``y`` is the PHC frequency word (2^-32 ns per cycle) while the servo is enabled; ``PHC_FREQ`` is used otherwise. A
+start of the loop (reset, enable, a commanded step) sets ``x[k-1] = 0`` and forgets ``offset_prev``; ``y`` keeps its
+value, and it is 0 after reset and while the servo is disabled. ``SERVO_OFFSET`` reads the last offset, saturated
+to the signed 32-bit range in 2^-16 ns, and ``SERVO_FREQ`` reads ``y``.
+
 Registers
 ---------
 
-Registers are 32 bits wide at byte addresses. APB accesses complete in one access cycle, with ``pready`` high whenever
-the engine is out of reset. Read data is the value held at the start of the access cycle, and a written value is in
-force from the next cycle. ``PPROT`` is ignored.
+Registers are 32 bits wide at byte addresses. Every APB access takes one wait state. The access phase lasts two
+cycles: in its first cycle, the access cycle, ``pready`` is low, and in the second ``pready`` is high and ``prdata`` and
+``pslverr`` come from flops. Read data is the value held in the access cycle, and a written value is in force from
+the cycle after the access cycle, so reads and writes follow one rule. Every cycle number in this document that
+refers to an access counts from its access cycle. ``PPROT`` is ignored.
 
 An access to an unmapped address (including an address that is not a multiple of 4), a write to a read-only register other than a counter, and a write with ``PSTRB`` other
 than ``0xF`` are answered with PSLVERR and change nothing. Reads of unmapped addresses return 0.
@@ -535,11 +790,36 @@ than ``0xF`` are answered with PSLVERR and change nothing. Reads of unmapped add
      - RW
      - 0
      - same bits
+   * - 0x090
+     - ``CLOCK_ID_LO``
+     - RW
+     - 0
+     - clockIdentity of the engine, bytes 4 to 7 (byte 7 in [7:0])
+   * - 0x094
+     - ``CLOCK_ID_HI``
+     - RW
+     - 0
+     - clockIdentity bytes 0 to 3 (byte 0 in [31:24])
+   * - 0x098
+     - ``IPV4_ADDR``
+     - RW
+     - 0
+     - IPv4 source address of generated frames
+   * - 0x0A0
+     - ``TRK_AGE_LIMIT``
+     - RW
+     - 0
+     - [15:0] tracker age limit in ticks of 256 cycles, 0 for no aging
+   * - 0x0A4
+     - ``TRK_LIVE``
+     - RO
+     - 0
+     - [8:0] live tracker entries
    * - 0x100 + 0x10 * d
      - ``DOMAIN_CFG(d)``
      - RW
      - 0
-     - [7:0] domainNumber, [31] valid
+     - [7:0] domainNumber, [10:8] upstream_port, [12] rr_measured, [23:16] rr_window, [31] valid
    * - 0x104 + 0x10 * d
      - ``DOMAIN_RR_LO(d)``
      - RW
@@ -550,11 +830,71 @@ than ``0xF`` are answered with PSLVERR and change nothing. Reads of unmapped add
      - RW
      - 0x100
      - [9:0] rr [41:32]; the reset rr is 1.0
+   * - 0x140 + 0x8 * d
+     - ``RR_MEAS_LO(d)``
+     - RO
+     - 0
+     - measured rr [31:0]
+   * - 0x144 + 0x8 * d
+     - ``RR_MEAS_HI(d)``
+     - RO
+     - 0
+     - [9:0] measured rr [41:32], [31] valid
+   * - 0x180
+     - ``SERVO_CFG``
+     - RW
+     - 0
+     - bit 0 enable, [2:1] slave domain index, bit 3 path_delay_register
+   * - 0x184
+     - ``SERVO_KA``
+     - RW
+     - 0
+     - gain ``a``, unsigned, 2^-16
+   * - 0x188
+     - ``SERVO_KB``
+     - RW
+     - 0
+     - gain ``b``, unsigned, 2^-16
+   * - 0x18C
+     - ``SERVO_FREQ_LIMIT``
+     - RW
+     - 0
+     - largest ``|y|``, unsigned, 2^-32 ns per cycle
+   * - 0x190
+     - ``SERVO_OUTLIER``
+     - RW
+     - 0
+     - outlier threshold in ns, 0 for none
+   * - 0x194
+     - ``SERVO_OUTLIER_RUN``
+     - RW
+     - 0
+     - [7:0] most outliers rejected in a row
+   * - 0x198
+     - ``SERVO_STEP_THRESHOLD``
+     - RW
+     - 0
+     - step threshold in ns, 0 for no steps
+   * - 0x19C
+     - ``SERVO_PATH_DELAY``
+     - RW
+     - 0
+     - unsigned, 2^-16 ns
+   * - 0x1A0
+     - ``SERVO_OFFSET``
+     - RO
+     - 0
+     - last offset, signed, 2^-16 ns
+   * - 0x1A4
+     - ``SERVO_FREQ``
+     - RO
+     - 0
+     - ``y``, signed, 2^-32 ns per cycle
    * - 0x200 + 0x20 * p
      - ``PORT_MODE(p)``
      - RW
      - 0
-     - bit 0 p2p, bit 1 two-step responder
+     - bit 0 p2p, bit 1 two_step_responder, bit 2 ld_measured
    * - 0x204 + 0x20 * p
      - ``RX_LATENCY(p)``
      - RW
@@ -575,11 +915,56 @@ than ``0xF`` are answered with PSLVERR and change nothing. Reads of unmapped add
      - RW
      - 0
      - unsigned, 2^-16 ns
+   * - 0x300 + 0x20 * p
+     - ``PDLY_CFG(p)``
+     - RW
+     - 0
+     - bit 0 enable, bit 1 udp, [7:4] avg_shift, [15:8] window
+   * - 0x304 + 0x20 * p
+     - ``PDLY_INTERVAL(p)``
+     - RW
+     - 0
+     - cycles between requests
+   * - 0x308 + 0x20 * p
+     - ``PDLY_TIMEOUT(p)``
+     - RW
+     - 0
+     - cycles a request waits for its response
+   * - 0x30C + 0x20 * p
+     - ``MAC_ADDR_LO(p)``
+     - RW
+     - 0
+     - source MAC address bytes 2 to 5 (byte 5 in [7:0])
+   * - 0x310 + 0x20 * p
+     - ``MAC_ADDR_HI(p)``
+     - RW
+     - 0
+     - [15:0] source MAC address bytes 0 and 1 (byte 0 in [15:8])
+   * - 0x314 + 0x20 * p
+     - ``MEAN_LINK_DELAY(p)``
+     - RO
+     - 0
+     - meanLinkDelay, unsigned, 2^-16 ns
+   * - 0x318 + 0x20 * p
+     - ``NRR_LO(p)``
+     - RO
+     - 0
+     - neighborRateRatio [31:0]
+   * - 0x31C + 0x20 * p
+     - ``NRR_HI(p)``
+     - RO
+     - 0x100
+     - [9:0] neighborRateRatio [41:32], [30] meanLinkDelay valid, [31] ratio measured
    * - 0x400 + 0x80 * p + 4 * i
      - ``COUNTER(p, i)``
      - RO, write clears
      - 0
      - see the counter table
+   * - 0x800 + 4 * i
+     - ``GLOBAL_COUNTER(i)``
+     - RO, write clears
+     - 0
+     - see the global counter table
 
 Reading ``PHC_TIME_SEC_LO`` copies the published PHC time, its epoch and the FRT stamp of the access cycle into the
 snapshot, and returns the snapshot seconds. The other snapshot registers return the snapshot, so a read of
@@ -589,7 +974,8 @@ snapshot, and returns the snapshot seconds. The other snapshot registers return 
 ``irq`` is high while any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``. It follows the registers with one cycle
 of delay.
 
-Counters are 32 bits, saturate at 2^32 - 1, and clear on any write. Indices 17 to 31 of each port are unmapped.
+Counters are 32 bits, saturate at 2^32 - 1, and clear on any write. Indices 24 to 31 of each port and 15 to 31 of
+the global counters are unmapped. A counter may advance by more than one in a cycle where several events meet.
 
 .. list-table::
    :header-rows: 1
@@ -648,6 +1034,79 @@ Counters are 32 bits, saturate at 2^32 - 1, and clear on any write. Indices 17 t
    * - 16
      - ``tx_saturated``
      - each correction that saturated
+   * - 17
+     - ``tx_follow_up_dropped``
+     - each Follow_Up or Pdelay_Resp_Follow_Up copy dropped
+   * - 18
+     - ``pdly_req_sent``
+     - each Pdelay_Req sent
+   * - 19
+     - ``pdly_resp_sent``
+     - each Pdelay_Resp sent
+   * - 20
+     - ``pdly_exchanges``
+     - each exchange that updated meanLinkDelay
+   * - 21
+     - ``pdly_timeouts``
+     - each exchange closed by the timeout
+   * - 22
+     - ``pdly_discarded``
+     - each response, request or sample the peer-delay rules discard
+   * - 23
+     - ``pdly_evt_overflow``
+     - each Pdelay record lost because the peer-delay unit was busy
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - Global counter
+     - Advances for
+   * - 0
+     - ``trk_alloc``
+     - each tracker entry allocated
+   * - 1
+     - ``trk_refused_full``
+     - each two-step Sync refused for a full table
+   * - 2
+     - ``trk_refused_collision``
+     - each two-step Sync refused for a signature collision
+   * - 3
+     - ``trk_ambiguous``
+     - each two-step Sync whose key was already live
+   * - 4
+     - ``trk_lookup_hit``
+     - each Follow_Up lookup that found its entry
+   * - 5
+     - ``trk_lookup_miss``
+     - each Follow_Up lookup that did not
+   * - 6
+     - ``trk_stale``
+     - each egress operation with a handle that is no longer live
+   * - 7
+     - ``trk_retired``
+     - each entry retired
+   * - 8
+     - ``trk_aged``
+     - each entry aged out
+   * - 9
+     - ``servo_samples``
+     - each accepted servo sample
+   * - 10
+     - ``servo_outliers``
+     - each rejected servo sample
+   * - 11
+     - ``servo_steps``
+     - each step the servo commanded
+   * - 12
+     - ``servo_pairs_discarded``
+     - each pair discarded for its step epoch
+   * - 13
+     - ``servo_clamped``
+     - each loop output clamped
+   * - 14
+     - ``servo_evt_overflow``
+     - each Sync or Follow_Up record lost because the servo was busy
 
 Where requests meet
 -------------------
@@ -658,7 +1117,7 @@ Where requests meet
    * - Meeting
      - Outcome
    * - A counter write and an increment in one cycle
-     - the counter reads 1 afterwards
+     - the counter reads the increment afterwards
    * - A hardware set and a W1C of the same ``INT_STATUS`` bit in one cycle
      - the bit stays set
    * - A capture and a read of its registers in one cycle
@@ -674,22 +1133,13 @@ Where requests meet
        free
    * - A ``link_up`` change while a frame is sent
      - the frame is sent or discarded whole, by the synchronized value at its first beat
-
-Parts not built yet
--------------------
-
-The following rules bind the tracker, peer delay and the servo when they are built.
-
-* Two-step Syncs are tracked by domainNumber, ingress port, sourcePortIdentity and sequenceId. Each Follow_Up copy
-  carries ``sat64(CF_in + residence + LD)``, where the residence is ``RHE(R * rr / 2^40)`` of its own Sync's copy on the
-  same port. A Sync whose key is already live gets no entry, and later Follow_Ups of that key miss.
-* Peer-delay intervals and rate ratios are measured on the FRT, with stamps that exclude the asymmetry.
-* meanLinkDelay takes the correctionFields of Pdelay_Resp and Pdelay_Resp_Follow_Up into account:
-  ``((t4 - t1) * nRR - (t3 - t2) - CF_resp - CF_follow_up) / 2``. The engine, as a two-step responder, carries the
-  sub-nanosecond parts of t2 and t3 in those correctionFields. A response with zero timestamps does not update
-  neighborRateRatio.
-* The servo pairs a Sync with its Follow_Up by sequenceId and sourcePortIdentity. A domain's rate window is anchored
-  to a sourcePortIdentity. When the master changes, the window restarts and the last valid ratio stays in use until the
-  new window is full.
-* The servo error is ``x = -offset`` with ``offset = t2 - t1 - pathDelay`` (slave minus master), and its output is added
-  to the PHC increment as the frequency word.
+   * - A step written through ``PHC_CMD`` and a step commanded by the servo in one cycle
+     - the written step is applied and the servo's is lost; the servo sees the epoch change and restarts its loop
+   * - A tracker request and an egress operation on one entry in one cycle
+     - the egress operation takes effect first
+   * - A Follow_Up copy and the residence write of its Sync's copy on one port
+     - the Follow_Up copy waits for the write, so the order is fixed
+   * - A generated frame and a fabric frame ready on one port
+     - the generated frame goes first, at the next frame boundary
+   * - A measurement and a read of its register in one cycle
+     - the read returns the value before the measurement

@@ -2,6 +2,7 @@ rtl/gi_pkg.sv
 rtl/common/gi_crc32_step.sv
 rtl/common/gi_fifo.sv
 rtl/common/gi_hdr_walk.sv
+rtl/common/gi_ram_1p.sv
 rtl/common/gi_ram_1r1w.sv
 rtl/common/gi_rr_arb.sv
 rtl/common/gi_rst_sync.sv
@@ -16,5 +17,8 @@ rtl/gi_patch.sv
 rtl/gi_phc.sv
 rtl/gi_rtc_mul.sv
 rtl/gi_rtc.sv
+rtl/gi_trk.sv
+rtl/gi_pdly.sv
+rtl/gi_servo.sv
 rtl/gi_regs.sv
 rtl/gi_top.sv

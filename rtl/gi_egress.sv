@@ -34,7 +34,7 @@ module gi_egress
   input  gi_gen_meta_t        gen_meta,
   output logic                gen_ready,
   output logic                stamp_report_valid,
-  output logic [FrtW-1:0]     stamp_report,
+  output gi_stamp_report_t    stamp_report,
 
   // MAC transmit slot grants
   input  logic                mac_ready,
@@ -48,6 +48,8 @@ module gi_egress
   // Tracker copy reports
   output logic                trk_egr_valid,
   output gi_trk_egr_t         trk_egr,
+  input  logic                trk_slot_valid,
+  input  gi_trk_slot_t        trk_slot,
 
   // Delay line toward the rewriter
   output logic                dl_valid,
@@ -743,7 +745,7 @@ module gi_egress
 
   logic unused_inputs;
   assign unused_inputs = ^{
-    cfg, gen_valid, gen_beat, gen_meta, fab_meta, walk, pend_rec, hold_bytes[ByteCountW-1:FcsLaneW], ahead_count
+    cfg, gen_valid, gen_beat, gen_meta, trk_slot_valid, trk_slot, fab_meta, walk, pend_rec, hold_bytes[ByteCountW-1:FcsLaneW], ahead_count
   };
 
   // A testbench that provokes an underrun on purpose defines GI_ALLOW_UNDERRUN

@@ -47,10 +47,29 @@ package gi_pkg;
   localparam int unsigned MsgTypeW = 4;
   localparam int unsigned BodyTsW = 80;
 
-  // Tracker handles
+  // Tracker
   localparam int unsigned TrkEntries = 256;
   localparam int unsigned TrkIdxW = 8;
   localparam int unsigned TrkGenW = 4;
+  localparam int unsigned TrkHashW = 8;
+  localparam int unsigned TrkAgeW = 16;
+  localparam int unsigned TrkAgeTickCycles = 256;
+  localparam int unsigned TrkReadLatency = 2;
+  localparam int unsigned TrkCountW = 9;
+
+  // Peer delay and servo
+  localparam int unsigned MacAddrW = 48;
+  localparam int unsigned Ipv4AddrW = 32;
+  localparam int unsigned ClockIdW = 64;
+  localparam int unsigned IntervalW = 32;
+  localparam int unsigned AvgShiftW = 4;
+  localparam int unsigned WindowW = 8;
+  localparam int unsigned GainW = 32;
+  localparam int unsigned GainFracW = 16;
+  localparam int unsigned ThresholdW = 32;
+  localparam int unsigned ServoOffsetW = 32;
+  localparam int unsigned RunW = 8;
+  localparam int unsigned EventCountW = 4;
 
   // Pipeline depths and the transmit ready latency derived from them
   localparam int unsigned RtcLatency = 8;
@@ -263,20 +282,63 @@ package gi_pkg;
     gi_handle_t handle;
   } gi_trk_rsp_t;
 
-  // Egress copy report to the tracker
+  // Operations of one egress port on its own residence slots
+  typedef enum logic [1:0] {
+    TrkEgrStamp   = 2'd0,
+    TrkEgrRead    = 2'd1,
+    TrkEgrRelease = 2'd2
+  } gi_trk_egr_op_e;
+
   typedef struct packed {
-    logic follow_up;
-    logic discarded;
+    gi_trk_egr_op_e op;
     gi_handle_t handle;
+    logic [NumPorts-1:0] dest_mask;
     logic [CfW-1:0] residence;
   } gi_trk_egr_t;
 
-  // Locally generated frame from peer delay
+  // Answer to a slot read, TrkReadLatency cycles after it
   typedef struct packed {
-    gi_patch_op_e op;
-    logic [CfW-1:0] cf_add;
+    logic hit;
+    logic [CfW-1:0] residence;
+  } gi_trk_slot_t;
+
+  // Locally generated frame from peer delay, valid with its first beat
+  typedef struct packed {
+    logic udp;
+    logic turnaround;
+    logic [FrtW-1:0] in_stamp;
+    logic [CfW-1:0] cf_in;
     logic report_stamp;
   } gi_gen_meta_t;
+
+  // Egress stamp of a generated frame, or word that it was discarded
+  typedef struct packed {
+    logic sent;
+    logic [FrtW-1:0] stamp;
+  } gi_stamp_report_t;
+
+  // Measurements of peer delay, per port
+  typedef struct packed {
+    logic link_delay_valid;
+    logic [LinkDelayW-1:0] link_delay;
+    logic nrr_valid;
+    logic [RrW-1:0] nrr;
+  } gi_pdly_status_t;
+
+  // Servo state and measured rate ratios
+  typedef struct packed {
+    logic [NumDomains-1:0] rr_valid;
+    logic [NumDomains-1:0][RrW-1:0] rr;
+    logic [FreqW-1:0] freq_word;
+    logic [ServoOffsetW-1:0] offset;
+  } gi_servo_status_t;
+
+  // PHC step commanded by the servo
+  typedef struct packed {
+    logic valid;
+    logic [SecW-1:0] sec;
+    logic [PhcNsW-1:0] ns;
+  } gi_servo_step_t;
 
   // PHC commands from the registers
   typedef struct packed {
@@ -299,6 +361,7 @@ package gi_pkg;
   } gi_phc_status_t;
 
   // Configuration
+  // link_delay and rr are the values in force, register or measured
   typedef struct packed {
     logic p2p;
     logic two_step_responder;
@@ -306,12 +369,21 @@ package gi_pkg;
     logic [CalW-1:0] tx_latency;
     logic [CalW-1:0] asymmetry;
     logic [LinkDelayW-1:0] link_delay;
+    logic pdly_enable;
+    logic pdly_udp;
+    logic [AvgShiftW-1:0] pdly_avg_shift;
+    logic [WindowW-1:0] pdly_window;
+    logic [IntervalW-1:0] pdly_interval;
+    logic [IntervalW-1:0] pdly_timeout;
+    logic [MacAddrW-1:0] mac_addr;
   } gi_port_cfg_t;
 
   typedef struct packed {
     logic valid;
     logic [DomainNumW-1:0] number;
     logic [RrW-1:0] rr;
+    logic [PortW-1:0] upstream_port;
+    logic [WindowW-1:0] rr_window;
   } gi_domain_cfg_t;
 
   typedef struct packed {
@@ -320,9 +392,34 @@ package gi_pkg;
   } gi_phc_cfg_t;
 
   typedef struct packed {
+    logic [TrkAgeW-1:0] age_limit;
+  } gi_trk_cfg_t;
+
+  typedef struct packed {
+    logic enable;
+    logic [DomainIdxW-1:0] domain;
+    logic path_delay_register;
+    logic [LinkDelayW-1:0] path_delay;
+    logic [GainW-1:0] ka;
+    logic [GainW-1:0] kb;
+    logic [FreqW-1:0] freq_limit;
+    logic [ThresholdW-1:0] outlier_threshold;
+    logic [RunW-1:0] outlier_run;
+    logic [ThresholdW-1:0] step_threshold;
+  } gi_servo_cfg_t;
+
+  typedef struct packed {
+    logic [ClockIdW-1:0] clock_id;
+    logic [Ipv4AddrW-1:0] ipv4_addr;
+  } gi_node_cfg_t;
+
+  typedef struct packed {
     gi_port_cfg_t [NumPorts-1:0] port;
     gi_domain_cfg_t [NumDomains-1:0] domain;
     gi_phc_cfg_t phc;
+    gi_trk_cfg_t trk;
+    gi_servo_cfg_t servo;
+    gi_node_cfg_t node;
   } gi_cfg_t;
 
   // Counter events, one pulse per occurrence
@@ -344,7 +441,38 @@ package gi_pkg;
     logic header_mismatch;
     logic metadata_missing;
     logic two_step_unhandled;
+    logic follow_up_dropped;
   } gi_egress_cnt_t;
+
+  typedef struct packed {
+    logic req_sent;
+    logic resp_sent;
+    logic exchange_done;
+    logic timeout;
+    logic discarded;
+    logic evt_overflow;
+  } gi_pdly_cnt_t;
+
+  typedef struct packed {
+    logic alloc;
+    logic refused_full;
+    logic refused_collision;
+    logic ambiguous;
+    logic lookup_hit;
+    logic lookup_miss;
+    logic [EventCountW-1:0] stale;
+    logic [EventCountW-1:0] retired;
+    logic aged;
+  } gi_trk_cnt_t;
+
+  typedef struct packed {
+    logic sample;
+    logic outlier;
+    logic step;
+    logic pair_discarded;
+    logic clamped;
+    logic [EventCountW-1:0] evt_overflow;
+  } gi_servo_cnt_t;
 
   typedef struct packed {
     logic corrected;

@@ -26,9 +26,16 @@ module gi_regs
   output gi_cfg_t                       cfg,
   output gi_phc_cmd_t                   phc_cmd,
   input  gi_phc_status_t                phc_status,
+  input  gi_pdly_status_t [NumPorts-1:0] pdly_status,
+  input  gi_servo_status_t              servo_status,
+  input  gi_servo_step_t                servo_step,
+  input  logic [TrkCountW-1:0]          trk_live,
   input  gi_parse_cnt_t [NumPorts-1:0]  parse_cnt,
   input  gi_egress_cnt_t [NumPorts-1:0] egress_cnt,
   input  gi_patch_cnt_t [NumPorts-1:0]  patch_cnt,
+  input  gi_pdly_cnt_t [NumPorts-1:0]   pdly_cnt,
+  input  gi_trk_cnt_t                   trk_cnt,
+  input  gi_servo_cnt_t                 servo_cnt,
   output logic                          irq
 );
 

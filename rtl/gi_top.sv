@@ -82,6 +82,34 @@ module gi_top
   gi_parse_cnt_t [NumPorts-1:0] parse_cnt;
   gi_egress_cnt_t [NumPorts-1:0] egress_cnt;
   gi_patch_cnt_t [NumPorts-1:0] patch_cnt;
+  gi_pdly_cnt_t [NumPorts-1:0] pdly_cnt;
+  gi_trk_cnt_t trk_cnt;
+  gi_servo_cnt_t servo_cnt;
+
+  // Tracker
+  logic [NumPorts-1:0] trk_req_valid;
+  gi_trk_req_t [NumPorts-1:0] trk_req;
+  logic [NumPorts-1:0] trk_req_ready;
+  logic [NumPorts-1:0] trk_rsp_valid;
+  gi_trk_rsp_t [NumPorts-1:0] trk_rsp;
+  logic [NumPorts-1:0] trk_egr_valid;
+  gi_trk_egr_t [NumPorts-1:0] trk_egr;
+  logic [NumPorts-1:0] trk_slot_valid;
+  gi_trk_slot_t [NumPorts-1:0] trk_slot;
+  logic [TrkCountW-1:0] trk_live;
+
+  // Event records, peer delay and servo
+  logic [NumPorts-1:0] evt_valid;
+  gi_evt_rec_t [NumPorts-1:0] evt;
+  logic [NumPorts-1:0] gen_valid;
+  gi_beat_t [NumPorts-1:0] gen_beat;
+  gi_gen_meta_t [NumPorts-1:0] gen_meta;
+  logic [NumPorts-1:0] gen_ready;
+  logic [NumPorts-1:0] stamp_report_valid;
+  gi_stamp_report_t [NumPorts-1:0] stamp_report;
+  gi_pdly_status_t [NumPorts-1:0] pdly_status;
+  gi_servo_status_t servo_status;
+  gi_servo_step_t servo_step;
 
   // Reset release
   gi_rst_sync u_rst_sync (
@@ -124,13 +152,20 @@ module gi_top
     .pready    (pready),
     .prdata    (prdata),
     .pslverr   (pslverr),
-    .cfg       (cfg),
-    .phc_cmd   (phc_cmd),
-    .phc_status(phc_status),
-    .parse_cnt (parse_cnt),
-    .egress_cnt(egress_cnt),
-    .patch_cnt (patch_cnt),
-    .irq       (irq)
+    .cfg         (cfg),
+    .phc_cmd     (phc_cmd),
+    .phc_status  (phc_status),
+    .pdly_status (pdly_status),
+    .servo_status(servo_status),
+    .servo_step  (servo_step),
+    .trk_live    (trk_live),
+    .parse_cnt   (parse_cnt),
+    .egress_cnt  (egress_cnt),
+    .patch_cnt   (patch_cnt),
+    .pdly_cnt    (pdly_cnt),
+    .trk_cnt     (trk_cnt),
+    .servo_cnt   (servo_cnt),
+    .irq         (irq)
   );
 
   // Hardware clock
@@ -158,6 +193,54 @@ module gi_top
     .rsp      (rtc_rsp)
   );
 
+  // Two-step tracker
+  gi_trk u_trk (
+    .clk       (clk),
+    .rst_n     (rst_sync_n),
+    .cfg       (cfg.trk),
+    .req_valid (trk_req_valid),
+    .req       (trk_req),
+    .req_ready (trk_req_ready),
+    .rsp_valid (trk_rsp_valid),
+    .rsp       (trk_rsp),
+    .egr_valid (trk_egr_valid),
+    .egr       (trk_egr),
+    .slot_valid(trk_slot_valid),
+    .slot      (trk_slot),
+    .live_count(trk_live),
+    .cnt       (trk_cnt)
+  );
+
+  // Peer delay
+  gi_pdly u_pdly (
+    .clk               (clk),
+    .rst_n             (rst_sync_n),
+    .cfg               (cfg),
+    .evt_valid         (evt_valid),
+    .evt               (evt),
+    .gen_valid         (gen_valid),
+    .gen_beat          (gen_beat),
+    .gen_meta          (gen_meta),
+    .gen_ready         (gen_ready),
+    .stamp_report_valid(stamp_report_valid),
+    .stamp_report      (stamp_report),
+    .status            (pdly_status),
+    .cnt               (pdly_cnt)
+  );
+
+  // Servo
+  gi_servo u_servo (
+    .clk      (clk),
+    .rst_n    (rst_sync_n),
+    .cfg      (cfg),
+    .evt_valid(evt_valid),
+    .evt      (evt),
+    .epoch    (phc_status.epoch),
+    .step     (servo_step),
+    .status   (servo_status),
+    .cnt      (servo_cnt)
+  );
+
   // Port paths
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
     logic dl_valid;
@@ -168,15 +251,6 @@ module gi_top
     gi_beat_t fab_rx_beat;
     gi_beat_t fab_tx_beat;
     gi_beat_t tx_beat;
-    logic trk_req_valid;
-    gi_trk_req_t trk_req;
-    logic evt_valid;
-    gi_evt_rec_t evt;
-    logic trk_egr_valid;
-    gi_trk_egr_t trk_egr;
-    logic stamp_report_valid;
-    logic [FrtW-1:0] stamp_report;
-    logic gen_ready;
 
     assign rx_beat = '{data: mac_rx_tdata[port], keep: mac_rx_tkeep[port], last: mac_rx_tlast[port]};
     assign fab_tx_beat = '{data: fab_tx_tdata[port], keep: fab_tx_tkeep[port], last: fab_tx_tlast[port]};
@@ -196,14 +270,14 @@ module gi_top
       .fab_beat     (fab_rx_beat),
       .fab_ready    (fab_rx_tready[port]),
       .fab_record   (fab_rx_record[port]),
-      .evt_valid    (evt_valid),
-      .evt          (evt),
+      .evt_valid    (evt_valid[port]),
+      .evt          (evt[port]),
       .evt_ready    (1'b1),
-      .trk_req_valid(trk_req_valid),
-      .trk_req      (trk_req),
-      .trk_req_ready(1'b1),
-      .trk_rsp_valid(trk_req_valid),
-      .trk_rsp      ('0),
+      .trk_req_valid(trk_req_valid[port]),
+      .trk_req      (trk_req[port]),
+      .trk_req_ready(trk_req_ready[port]),
+      .trk_rsp_valid(trk_rsp_valid[port]),
+      .trk_rsp      (trk_rsp[port]),
       .cnt          (parse_cnt[port])
     );
 
@@ -220,19 +294,21 @@ module gi_top
       .fab_meta_valid    (fab_tx_meta_valid[port]),
       .fab_meta          (fab_tx_meta[port]),
       .fab_ready         (fab_tx_tready[port]),
-      .gen_valid         (1'b0),
-      .gen_beat          ('0),
-      .gen_meta          ('0),
-      .gen_ready         (gen_ready),
-      .stamp_report_valid(stamp_report_valid),
-      .stamp_report      (stamp_report),
+      .gen_valid         (gen_valid[port]),
+      .gen_beat          (gen_beat[port]),
+      .gen_meta          (gen_meta[port]),
+      .gen_ready         (gen_ready[port]),
+      .stamp_report_valid(stamp_report_valid[port]),
+      .stamp_report      (stamp_report[port]),
       .mac_ready         (mac_tx_tready[port]),
       .mac_slot_subns    (mac_tx_slot_subns[port]),
       .rtc_req_valid     (rtc_req_valid[port]),
       .rtc_req           (rtc_req[port]),
       .rtc_grant         (rtc_grant[port]),
-      .trk_egr_valid     (trk_egr_valid),
-      .trk_egr           (trk_egr),
+      .trk_egr_valid     (trk_egr_valid[port]),
+      .trk_egr           (trk_egr[port]),
+      .trk_slot_valid    (trk_slot_valid[port]),
+      .trk_slot          (trk_slot[port]),
       .dl_valid          (dl_valid),
       .dl_beat           (dl_beat),
       .ctl_valid         (ctl_valid),
