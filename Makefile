@@ -19,7 +19,7 @@ FORMAT_FILES := $(shell find rtl dv/tb -name '*.sv' -o -name '*.svh' 2>/dev/null
 SUITES ?= $(sort $(patsubst dv/tests/%/suite.mk,%,$(wildcard dv/tests/*/suite.mk)))
 TEST_DIR := $(BUILD_DIR)/test
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format lint-filelist elab test test-runs mutants clean FORCE
+.PHONY: all ci lint lint-verilator lint-slang lint-format lint-filelist elab synth test test-runs mutants clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test elab
@@ -59,6 +59,11 @@ elab:
 	@mkdir -p $(BUILD_DIR)/elab
 	$(elab_check) > $(BUILD_DIR)/elab/elab.log 2>&1 || { tail -40 $(BUILD_DIR)/elab/elab.log; exit 1; }
 	@echo "elab clean: $(BUILD_DIR)/elab/elab.log"
+
+# Synthesis of the full design, with its timing report
+
+synth:
+	@$(synth_run)
 
 # Test suites, each module a run of its own on every simulator
 
