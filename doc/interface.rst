@@ -237,7 +237,8 @@ Ingress record
 --------------
 
 ``fab_rx_record`` is valid with the last beat of each frame on ``fab_rx``. For a frame of class Ptp every field is
-specified. For any other class only ``cls``, ``port`` and ``action`` (Forward) are specified.
+specified. For a frame of class UnknownDomain every field but ``domain_idx`` and ``rr`` is specified as for class
+Ptp. For any other class only ``cls``, ``port`` and ``action`` (Forward) are specified.
 
 .. list-table::
    :header-rows: 1
@@ -266,7 +267,8 @@ specified. For any other class only ``cls``, ``port`` and ``action`` (Forward) a
      - the link delay in force for the port, for a Sync or Follow_Up on a port whose ``PORT_MODE.p2p`` is set,
        otherwise 0
    * - ``action``
-     - Discard for Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up on a p2p port, otherwise Forward
+     - Discard for Pdelay_Req, Pdelay_Resp and Pdelay_Resp_Follow_Up of class Ptp or UnknownDomain on a p2p port,
+       otherwise Forward
    * - ``handle_valid``, ``handle``
      - the tracker's answer for a two-step Sync, a two-step Pdelay_Resp, a Follow_Up or a Pdelay_Resp_Follow_Up
        (see two-step forwarding), otherwise 0. The value of a handle is unspecified.
@@ -417,6 +419,8 @@ Tracker rules
 
 The signature of a key is its kind, domainNumber, ingress port and sequenceId, exactly, plus an 8-bit hash of the
 sourcePortIdentity: the XOR of its ten bytes. An entry is live from its allocation until it retires or ages out.
+For an event the first row of the table below that applies gives the outcome, so a Sync whose key is live is
+ambiguous even when the table is full.
 
 .. list-table::
    :header-rows: 1
@@ -450,15 +454,24 @@ sourcePortIdentity: the XOR of its ten bytes. An entry is live from its allocati
      - the entry ages out and is free, ``trk_aged``
 
 A tick is 256 cycles. An entry ages out between ``TRK_AGE_LIMIT`` and ``TRK_AGE_LIMIT + 2`` ticks after its
-allocation. A limit of 0 turns aging off. A live entry is never taken by a new Sync, so an ambiguous entry stays live
-until it ages out. The number of live entries reads in ``TRK_LIVE``.
+allocation, by the limit in force at that time. A limit of 0 turns aging off. A live entry is never taken by a new
+Sync, so an ambiguous entry that was never matched stays live until it ages out. An ambiguous entry that was matched
+before it became ambiguous retires as usual. The number of live entries reads in ``TRK_LIVE``.
+
+A handle names its entry with a 4-bit generation that advances with every allocation of the entry. A handle is
+therefore known to be stale only until its entry has been allocated 16 more times. A two-step Sync whose frame the
+ingress FIFO cuts may still take an entry, which then ages out. A second residence written to one slot is not
+defined, because every Sync copy leaves a port once.
+
+A frame for a down link is discarded and counts ``tx_link_down_discard`` whatever else applies to it, and a two-step
+Sync copy or a Follow_Up copy whose headers disagree with its metadata counts ``tx_header_mismatch``.
 
 Tracker unit interface
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The tracker's own testbench drives the unit ``gi_trk`` at its ports. Its ingress side has a request stream per port
-(``req_valid``, ``req``, ``req_ready``, with ``gi_trk_req_t``: op ``TrkAlloc`` or ``TrkLookup`` and the key) and
-an answer per request (``rsp_valid``, ``rsp``), in request order for each port, at most 24 cycles after the
+(``req_valid``, ``req``, ``req_ready``, with ``gi_trk_req_t``: op ``TrkAlloc`` or ``TrkLookup`` and the key), of
+which at most one is accepted per cycle, and an answer per request (``rsp_valid``, ``rsp``), in request order for each port, at most 24 cycles after the
 request's handshake. A request is held until ``req_ready``. Its egress side takes at most one operation per port and
 cycle (``egr_valid``, ``egr`` with ``gi_trk_egr_t``) and never stalls: ``TrkEgrStamp`` with a residence,
 ``TrkEgrRead`` and ``TrkEgrRelease``, each with the handle and the Follow_Up's destination mask. A read is answered
@@ -628,7 +641,8 @@ Rate ratio
 ~~~~~~~~~~
 
 Each domain measures its rate ratio over a window of ``N = DOMAIN_CFG.rr_window`` pairs (0 counts as 1). The first
-pair after reset, after the entry is written, or from a new sourcePortIdentity becomes the anchor ``(t1a, Ta)``. The
+pair after reset, after a change of the entry's valid bit, domainNumber, upstream_port or rr_window, or from a new
+sourcePortIdentity becomes the anchor ``(t1a, Ta)``. Such a change of the entry also drops its held two-step Sync. The
 ``N``-th pair after the anchor gives::
 
    rr = floor( (t1 - t1a) * 2^40 / (T_in - Ta) )
@@ -666,9 +680,14 @@ upstream port. The offset is handled in this order:
    so ``a = KR (1 + T/Tn)`` and ``b = KR`` in units of 2^-16.
 
 ``y`` is the PHC frequency word (2^-32 ns per cycle) while the servo is enabled; ``PHC_FREQ`` is used otherwise. A
-start of the loop (reset, enable, a commanded step) sets ``x[k-1] = 0`` and forgets ``offset_prev``; ``y`` keeps its
-value, and it is 0 after reset and while the servo is disabled. ``SERVO_OFFSET`` reads the last offset, saturated
-to the signed 32-bit range in 2^-16 ns, and ``SERVO_FREQ`` reads ``y``.
+start of the loop (reset, enable, a step commanded by the servo, or any other change of the step epoch) sets
+``x[k-1] = 0`` and forgets ``offset_prev``; ``y`` keeps its value, and it is 0 after reset and while the servo is
+disabled. ``SERVO_OFFSET`` reads the offset of the last pair that passed the epoch rule, saturated to the signed
+32-bit range in 2^-16 ns, and ``SERVO_FREQ`` reads ``y``.
+
+Each domain queues up to two pairs for the arithmetic, which takes a few hundred cycles per pair at most. No pair is
+lost while each domain's pairs are at least 1,400 cycles apart. A pair that finds its domain's queue full is lost
+and advances ``servo_evt_overflow``.
 
 Registers
 ---------

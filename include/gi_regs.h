@@ -4,9 +4,10 @@
 #define GI_REGS_H
 
 /* Sizes */
-#define GI_NUM_PORTS    8u
-#define GI_NUM_DOMAINS  4u
-#define GI_NUM_COUNTERS 17u
+#define GI_NUM_PORTS             8u
+#define GI_NUM_DOMAINS           4u
+#define GI_NUM_COUNTERS          24u
+#define GI_NUM_GLOBAL_COUNTERS   15u
 
 /* Identification */
 #define GI_REG_ID                0x000u
@@ -62,16 +63,56 @@
 #define GI_INT_CAP(n)            (0x00000002u << (n))
 #define GI_INT_MASK              0x00000007u
 
+/* Node identity of generated frames */
+#define GI_REG_CLOCK_ID_LO       0x090u
+#define GI_REG_CLOCK_ID_HI       0x094u
+#define GI_REG_IPV4_ADDR         0x098u
+
+/* Tracker */
+#define GI_REG_TRK_AGE_LIMIT     0x0A0u
+#define GI_TRK_AGE_LIMIT_MASK    0x0000FFFFu
+#define GI_TRK_AGE_TICK_CYCLES   256u
+#define GI_REG_TRK_LIVE          0x0A4u
+#define GI_TRK_LIVE_MASK         0x000001FFu
+
 /* Domain table, d = 0 to 3 */
 #define GI_REG_DOMAIN_CFG(d)     (0x100u + 0x10u * (d))
 #define GI_REG_DOMAIN_RR_LO(d)   (0x104u + 0x10u * (d))
 #define GI_REG_DOMAIN_RR_HI(d)   (0x108u + 0x10u * (d))
 #define GI_DOMAIN_NUMBER_SHIFT   0u
 #define GI_DOMAIN_NUMBER_MASK    0x000000FFu
+#define GI_DOMAIN_UPSTREAM_SHIFT 8u
+#define GI_DOMAIN_UPSTREAM_MASK  0x00000700u
+#define GI_DOMAIN_RR_MEASURED    0x00001000u
+#define GI_DOMAIN_WINDOW_SHIFT   16u
+#define GI_DOMAIN_WINDOW_MASK    0x00FF0000u
 #define GI_DOMAIN_VALID          0x80000000u
 #define GI_RR_HI_MASK            0x000003FFu
 #define GI_RR_FRAC_BITS          40u
 #define GI_RR_ONE_HI             0x00000100u
+
+/* Rate ratios measured by the servo, laid out as DOMAIN_RR */
+#define GI_REG_RR_MEAS_LO(d)     (0x140u + 0x8u * (d))
+#define GI_REG_RR_MEAS_HI(d)     (0x144u + 0x8u * (d))
+#define GI_RR_MEAS_VALID         0x80000000u
+
+/* Servo, gains in 2^-16, words in 2^-32 ns per cycle */
+#define GI_REG_SERVO_CFG            0x180u
+#define GI_REG_SERVO_KA             0x184u
+#define GI_REG_SERVO_KB             0x188u
+#define GI_REG_SERVO_FREQ_LIMIT     0x18Cu
+#define GI_REG_SERVO_OUTLIER        0x190u
+#define GI_REG_SERVO_OUTLIER_RUN    0x194u
+#define GI_REG_SERVO_STEP_THRESHOLD 0x198u
+#define GI_REG_SERVO_PATH_DELAY     0x19Cu
+#define GI_REG_SERVO_OFFSET         0x1A0u
+#define GI_REG_SERVO_FREQ           0x1A4u
+#define GI_SERVO_CFG_ENABLE         0x00000001u
+#define GI_SERVO_CFG_DOMAIN_SHIFT   1u
+#define GI_SERVO_CFG_DOMAIN_MASK    0x00000006u
+#define GI_SERVO_CFG_PATH_DELAY_REG 0x00000008u
+#define GI_SERVO_OUTLIER_RUN_MASK   0x000000FFu
+#define GI_SERVO_GAIN_FRAC_BITS     16u
 
 /* Ports, p = 0 to 7, calibration in 2^-16 ns */
 #define GI_REG_PORT_MODE(p)      (0x200u + 0x20u * (p))
@@ -81,6 +122,26 @@
 #define GI_REG_LINK_DELAY(p)     (0x210u + 0x20u * (p))
 #define GI_PORT_MODE_P2P         0x00000001u
 #define GI_PORT_MODE_TWO_STEP    0x00000002u
+#define GI_PORT_MODE_LD_MEASURED 0x00000004u
+
+/* Peer delay, p = 0 to 7 */
+#define GI_REG_PDLY_CFG(p)          (0x300u + 0x20u * (p))
+#define GI_REG_PDLY_INTERVAL(p)     (0x304u + 0x20u * (p))
+#define GI_REG_PDLY_TIMEOUT(p)      (0x308u + 0x20u * (p))
+#define GI_REG_MAC_ADDR_LO(p)       (0x30Cu + 0x20u * (p))
+#define GI_REG_MAC_ADDR_HI(p)       (0x310u + 0x20u * (p))
+#define GI_REG_MEAN_LINK_DELAY(p)   (0x314u + 0x20u * (p))
+#define GI_REG_NRR_LO(p)            (0x318u + 0x20u * (p))
+#define GI_REG_NRR_HI(p)            (0x31Cu + 0x20u * (p))
+#define GI_PDLY_CFG_ENABLE          0x00000001u
+#define GI_PDLY_CFG_UDP             0x00000002u
+#define GI_PDLY_CFG_AVG_SHIFT_SHIFT 4u
+#define GI_PDLY_CFG_AVG_SHIFT_MASK  0x000000F0u
+#define GI_PDLY_CFG_WINDOW_SHIFT    8u
+#define GI_PDLY_CFG_WINDOW_MASK     0x0000FF00u
+#define GI_MAC_ADDR_HI_MASK         0x0000FFFFu
+#define GI_NRR_HI_LINK_DELAY_VALID  0x40000000u
+#define GI_NRR_HI_VALID             0x80000000u
 
 /* Counters, saturating, any write clears */
 #define GI_REG_COUNTER(p, i)     (0x400u + 0x80u * (p) + 4u * (i))
@@ -102,5 +163,31 @@
 #define GI_CNT_TX_CORRECTED           14u
 #define GI_CNT_TX_POISONED            15u
 #define GI_CNT_TX_SATURATED           16u
+#define GI_CNT_TX_FOLLOW_UP_DROPPED   17u
+#define GI_CNT_PDLY_REQ_SENT          18u
+#define GI_CNT_PDLY_RESP_SENT         19u
+#define GI_CNT_PDLY_EXCHANGES         20u
+#define GI_CNT_PDLY_TIMEOUTS          21u
+#define GI_CNT_PDLY_DISCARDED         22u
+#define GI_CNT_PDLY_EVT_OVERFLOW      23u
+
+/* Global counters, saturating, any write clears */
+#define GI_REG_GLOBAL_COUNTER(i)      (0x800u + 4u * (i))
+
+#define GI_GCNT_TRK_ALLOC             0u
+#define GI_GCNT_TRK_REFUSED_FULL      1u
+#define GI_GCNT_TRK_REFUSED_COLLISION 2u
+#define GI_GCNT_TRK_AMBIGUOUS         3u
+#define GI_GCNT_TRK_LOOKUP_HIT        4u
+#define GI_GCNT_TRK_LOOKUP_MISS       5u
+#define GI_GCNT_TRK_STALE             6u
+#define GI_GCNT_TRK_RETIRED           7u
+#define GI_GCNT_TRK_AGED              8u
+#define GI_GCNT_SERVO_SAMPLES         9u
+#define GI_GCNT_SERVO_OUTLIERS        10u
+#define GI_GCNT_SERVO_STEPS           11u
+#define GI_GCNT_SERVO_PAIRS_DISCARDED 12u
+#define GI_GCNT_SERVO_CLAMPED         13u
+#define GI_GCNT_SERVO_EVT_OVERFLOW    14u
 
 #endif /* GI_REGS_H */

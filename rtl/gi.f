@@ -20,5 +20,7 @@ rtl/gi_rtc.sv
 rtl/gi_trk.sv
 rtl/gi_pdly.sv
 rtl/gi_servo.sv
+rtl/gi_regs_counters.sv
+rtl/gi_regs_port.sv
 rtl/gi_regs.sv
 rtl/gi_top.sv

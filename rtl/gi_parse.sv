@@ -50,7 +50,11 @@ module gi_parse
   localparam int unsigned BeatDepth = 48;
   localparam int unsigned RecordDepth = BeatDepth / 8;
   localparam int unsigned EventDepth = 2;
-  localparam int unsigned RequestDepth = 2;
+
+  // Every tracker request belongs to a frame whose record waits in the queue for the answer, so
+  // a request FIFO as deep as the record FIFO never refuses one, however long the tracker stalls.
+  localparam int unsigned RequestDepth = RecordDepth;
+
   localparam int unsigned CrcW = 32;
   localparam int unsigned ByteCountW = $clog2(KeepW + 1);
   localparam logic [CrcW-1:0] CrcInit = 32'hFFFF_FFFF;
@@ -324,10 +328,19 @@ module gi_parse
     end
   end
 
+  // Pdelay messages of a p2p port belong to peer delay
+  logic pdelay;
+  logic consumed;
+
+  assign pdelay   = (msg_type == MsgPdelayReq) || (msg_type == MsgPdelayResp) || (msg_type == MsgPdelayRespFollowUp);
+  assign consumed = ((cls == ClassPtp) || (cls == ClassUnknownDomain)) && port_cfg.p2p && pdelay;
+
   // Tracker request
   logic ptp_class;
-  logic two_step_sync;
-  logic follow_up;
+  logic two_step;
+  logic pdelay_kind;
+  logic allocate;
+  logic look_up;
   logic request_push;
   logic request_full;
   logic request_empty;
@@ -335,14 +348,16 @@ module gi_parse
   logic [$clog2(RequestDepth+1)-1:0] request_count;
 
   assign ptp_class = (cls == ClassPtp) || (cls == ClassUnknownDomain);
-  assign two_step_sync = (cls == ClassPtp) && (msg_type == MsgSync) && flags[TwoStepBit];
-  assign follow_up = ptp_class && (msg_type == MsgFollowUp);
-  assign request_push = frame_end && (two_step_sync || follow_up) && !request_full;
+  assign two_step = (cls == ClassPtp) && flags[TwoStepBit];
+  assign pdelay_kind = (msg_type == MsgPdelayResp) || (msg_type == MsgPdelayRespFollowUp);
+  assign allocate = two_step && ((msg_type == MsgSync) || (msg_type == MsgPdelayResp && !consumed));
+  assign look_up = ptp_class && ((msg_type == MsgFollowUp) || (msg_type == MsgPdelayRespFollowUp && !consumed));
+  assign request_push = frame_end && (allocate || look_up) && !request_full;
 
   always_comb begin
     request = '0;
-    request.op = two_step_sync ? TrkAlloc : TrkLookup;
-    request.key.kind = 1'b0;
+    request.op = allocate ? TrkAlloc : TrkLookup;
+    request.key.kind = pdelay_kind;
     request.key.domain_num = domain_num;
     request.key.port = PortW'(PortIndex);
     request.key.src_port_id = src_port_id;
@@ -368,9 +383,6 @@ module gi_parse
 
   // Ingress record
   rec_t record;
-  logic pdelay;
-
-  assign pdelay = (msg_type == MsgPdelayReq) || (msg_type == MsgPdelayResp) || (msg_type == MsgPdelayRespFollowUp);
 
   always_comb begin
     record = '0;
@@ -385,7 +397,7 @@ module gi_parse
     record.cf_in = cf;
     record.rr = cfg.domain[domain_idx].rr;
     record.link_delay = (port_cfg.p2p && (msg_type == MsgSync || msg_type == MsgFollowUp)) ? port_cfg.link_delay : '0;
-    record.action = (cls == ClassPtp && port_cfg.p2p && pdelay) ? ActDiscard : ActForward;
+    record.action = consumed ? ActDiscard : ActForward;
   end
 
   gi_parse_queue #(
@@ -462,8 +474,18 @@ module gi_parse
 
   assign unused_signals = ^{
     cfg.phc,
+    cfg.trk,
+    cfg.servo,
+    cfg.node,
     port_cfg.two_step_responder,
     port_cfg.tx_latency,
+    port_cfg.pdly_enable,
+    port_cfg.pdly_udp,
+    port_cfg.pdly_avg_shift,
+    port_cfg.pdly_window,
+    port_cfg.pdly_interval,
+    port_cfg.pdly_timeout,
+    port_cfg.mac_addr,
     request_count,
     event_count,
     info.vlan_tags,
@@ -498,6 +520,32 @@ module gi_parse
     end
   end
 
+  // Handshake cycles of the requests still waiting for their answer, oldest at the read pointer
+  localparam int unsigned TrkAnswerLimit = 24;
+  localparam int unsigned PendingDepth = 8;
+
+  logic [31:0] cycle_q;
+  logic [31:0] handshake_at[PendingDepth];
+  logic [$clog2(PendingDepth)-1:0] pending_wr;
+  logic [$clog2(PendingDepth)-1:0] pending_rd;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q    <= '0;
+      pending_wr <= '0;
+      pending_rd <= '0;
+    end else begin
+      cycle_q <= cycle_q + 1'b1;
+      if (trk_req_valid && trk_req_ready) begin
+        handshake_at[pending_wr] <= cycle_q;
+        pending_wr <= pending_wr + 1'b1;
+      end
+      if (trk_rsp_valid) begin
+        pending_rd <= pending_rd + 1'b1;
+      end
+    end
+  end
+
   logic request_waits;
   logic fab_last;
 
@@ -511,8 +559,15 @@ module gi_parse
   assert property (@(posedge clk) disable iff (!rst_n)
                    trk_rsp_valid |-> outstanding_q != '0 || (trk_req_valid && trk_req_ready));
 
+  a_trk_answer_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   outstanding_q != '0 |-> cycle_q - handshake_at[pending_rd] <= TrkAnswerLimit);
+
+  a_trk_pending_room :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(outstanding_q) < PendingDepth);
+
   a_trk_no_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_end && (two_step_sync || follow_up) |-> !request_full);
+  assert property (@(posedge clk) disable iff (!rst_n) frame_end && (allocate || look_up) |-> !request_full);
 
   a_evt_hold :
   assert property (@(posedge clk) disable iff (!rst_n) evt_valid && !evt_ready |=> evt_valid && $stable(evt));

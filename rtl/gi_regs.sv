@@ -1,7 +1,8 @@
-// APB4 register block. Every access completes in its first access cycle, so pready is high
-// whenever the block is out of reset. Configuration lives in registers that drive gi_cfg_t
-// directly, PHC commands leave as registered one-cycle pulses, and the per-port event counters
-// saturate and clear on write.
+// APB4 register block with one wait state. The request is captured in flops during the setup
+// phase, so the access cycle decodes, reads and writes from flops alone, and pready, prdata and
+// pslverr are registered for the cycle after. The configuration struct carries the register
+// values, with the rate ratios and the frequency word switched to the servo's where software
+// asks for them. Each port bank does the same for its link delay.
 
 module gi_regs
   import gi_pkg::*;
@@ -58,16 +59,29 @@ module gi_regs
   localparam logic [AddrW-1:0] AddrPpsWidth = AddrW'('h050);
   localparam logic [AddrW-1:0] AddrIntStatus = AddrW'('h080);
   localparam logic [AddrW-1:0] AddrIntEnable = AddrW'('h084);
+  localparam logic [AddrW-1:0] AddrClockIdLo = AddrW'('h090);
+  localparam logic [AddrW-1:0] AddrClockIdHi = AddrW'('h094);
+  localparam logic [AddrW-1:0] AddrIpv4Addr = AddrW'('h098);
+  localparam logic [AddrW-1:0] AddrTrkAgeLimit = AddrW'('h0A0);
+  localparam logic [AddrW-1:0] AddrTrkLive = AddrW'('h0A4);
+  localparam logic [AddrW-1:0] AddrServoCfg = AddrW'('h180);
+  localparam logic [AddrW-1:0] AddrServoKa = AddrW'('h184);
+  localparam logic [AddrW-1:0] AddrServoKb = AddrW'('h188);
+  localparam logic [AddrW-1:0] AddrServoFreqLimit = AddrW'('h18C);
+  localparam logic [AddrW-1:0] AddrServoOutlier = AddrW'('h190);
+  localparam logic [AddrW-1:0] AddrServoOutlierRun = AddrW'('h194);
+  localparam logic [AddrW-1:0] AddrServoStepThreshold = AddrW'('h198);
+  localparam logic [AddrW-1:0] AddrServoPathDelay = AddrW'('h19C);
+  localparam logic [AddrW-1:0] AddrServoOffset = AddrW'('h1A0);
+  localparam logic [AddrW-1:0] AddrServoFreq = AddrW'('h1A4);
 
   // Register blocks, each a base address and the mask of the bits below it
   localparam logic [AddrW-1:0] CaptureBase = AddrW'('h060);
   localparam logic [AddrW-1:0] CaptureMask = AddrW'('h01F);
   localparam logic [AddrW-1:0] DomainBase = AddrW'('h100);
   localparam logic [AddrW-1:0] DomainMask = AddrW'('h03F);
-  localparam logic [AddrW-1:0] PortBase = AddrW'('h200);
-  localparam logic [AddrW-1:0] PortMask = AddrW'('h0FF);
-  localparam logic [AddrW-1:0] CounterBase = AddrW'('h400);
-  localparam logic [AddrW-1:0] CounterMask = AddrW'('h3FF);
+  localparam logic [AddrW-1:0] RrMeasBase = AddrW'('h140);
+  localparam logic [AddrW-1:0] RrMeasMask = AddrW'('h01F);
 
   // Field positions
   localparam int unsigned RegW = 32;
@@ -76,7 +90,14 @@ module gi_regs
   localparam int unsigned ParamsDomainsLsb = 8;
   localparam int unsigned ParamsRlLsb = 16;
   localparam int unsigned EpochLsb = 24;
+  localparam int unsigned DomainUpstreamLsb = 8;
+  localparam int unsigned DomainRrMeasuredBit = 12;
+  localparam int unsigned DomainWindowLsb = 16;
   localparam int unsigned DomainValidBit = 31;
+  localparam int unsigned MeasuredValidBit = 31;
+  localparam int unsigned ServoEnableBit = 0;
+  localparam int unsigned ServoDomainLsb = 1;
+  localparam int unsigned ServoPathDelayBit = 3;
   localparam int unsigned SecHiW = SecW - RegW;
   localparam int unsigned RrHiW = RrW - RegW;
   localparam logic [RrW-1:0] RrOne = RrW'(1) << RrFracW;
@@ -85,11 +106,6 @@ module gi_regs
   localparam int unsigned IntW = 3;
   localparam int unsigned IntPps = 0;
   localparam int unsigned IntCapture = 1;
-
-  // Counters, in register order
-  localparam int unsigned CounterW = 32;
-  localparam int unsigned NumCounters = 17;
-  localparam int unsigned CounterIdxW = 5;
 
   typedef enum logic [5:0] {
     RegNone,
@@ -115,25 +131,46 @@ module gi_regs
     RegCapFrac,
     RegIntStatus,
     RegIntEnable,
+    RegClockIdLo,
+    RegClockIdHi,
+    RegIpv4Addr,
+    RegTrkAgeLimit,
+    RegTrkLive,
     RegDomainCfg,
     RegDomainRrLo,
     RegDomainRrHi,
-    RegPortMode,
-    RegRxLatency,
-    RegTxLatency,
-    RegAsymmetry,
-    RegLinkDelay,
+    RegRrMeasLo,
+    RegRrMeasHi,
+    RegServoCfg,
+    RegServoKa,
+    RegServoKb,
+    RegServoFreqLimit,
+    RegServoOutlier,
+    RegServoOutlierRun,
+    RegServoStepThreshold,
+    RegServoPathDelay,
+    RegServoOffset,
+    RegServoFreq,
+    RegPort,
     RegCounter
   } reg_e;
+
+  // APB request as seen in the setup phase
+  typedef struct packed {
+    logic write;
+    logic [AddrW-1:0] addr;
+    logic [RegW-1:0] data;
+    logic [StrbW-1:0] strb;
+  } request_t;
+
+  request_t request;
+  logic accepting;
+  logic access;
 
   reg_e reg_sel;
   logic capture_index;
   logic [DomainIdxW-1:0] domain_index;
-  logic [PortW-1:0] port_index;
-  logic [PortW-1:0] counter_port;
-  logic [CounterIdxW-1:0] counter_index;
 
-  logic access;
   logic read_only;
   logic step_invalid;
   logic error;
@@ -141,56 +178,100 @@ module gi_regs
   logic read_ok;
   logic [RegW-1:0] read_data;
 
+  gi_domain_cfg_t [NumDomains-1:0] domain_reg;
+  logic [NumDomains-1:0] rr_measured;
+  gi_phc_cfg_t phc_reg;
+  gi_trk_cfg_t trk_reg;
+  gi_servo_cfg_t servo_reg;
+  gi_node_cfg_t node_reg;
   logic [SecW-1:0] step_sec;
   logic [PhcNsW-1:0] step_ns;
   logic [FreqW-1:0] slew_word;
   logic [IntW-1:0] int_status;
   logic [IntW-1:0] int_enable;
   logic [IntW-1:0] int_set;
+  logic command_step;
 
   gi_phc_time_t snap_time;
   logic [EpochW-1:0] snap_epoch;
   logic [FrtW-1:0] snap_frt;
   gi_ts_t capture[2];
 
-  logic [NumCounters-1:0] counter_event[NumPorts];
-  logic [NumCounters-1:0] counter_event_q[NumPorts];
-  logic [CounterW-1:0] counter[NumPorts][NumCounters];
+  logic [NumPorts-1:0] port_hit;
+  logic [NumPorts-1:0] port_read_only;
+  logic [NumPorts-1:0][RegW-1:0] port_data;
+  logic [RegW-1:0] port_read;
+  gi_port_cfg_t [NumPorts-1:0] port_cfg;
+
+  logic counter_hit;
+  logic [RegW-1:0] counter_data;
+
+  // Request and access cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request <= '0;
+    end else if (psel) begin
+      request <= '{write: pwrite, addr: paddr, data: pwdata, strb: pstrb};
+    end
+  end
+
+  // No access is taken until the cycle after the reset releases, together with engine_ready.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepting <= 1'b0;
+    end else begin
+      accepting <= 1'b1;
+    end
+  end
+
+  assign access = psel && penable && !pready && accepting;
 
   // Address decode
   always_comb begin
     reg_sel       = RegNone;
     capture_index = 1'b0;
     domain_index  = '0;
-    port_index    = '0;
-    counter_port  = '0;
-    counter_index = '0;
 
-    case (paddr)
-      AddrId:         reg_sel = RegId;
-      AddrParams:     reg_sel = RegParams;
-      AddrTimeSecLo:  reg_sel = RegTimeSecLo;
-      AddrTimeSecHi:  reg_sel = RegTimeSecHi;
-      AddrTimeNs:     reg_sel = RegTimeNs;
-      AddrTimeFrac:   reg_sel = RegTimeFrac;
-      AddrFrtLo:      reg_sel = RegFrtLo;
-      AddrFrtHi:      reg_sel = RegFrtHi;
-      AddrFreq:       reg_sel = RegFreq;
-      AddrSlewWord:   reg_sel = RegSlewWord;
-      AddrSlewCycles: reg_sel = RegSlewCycles;
-      AddrStepSecLo:  reg_sel = RegStepSecLo;
-      AddrStepSecHi:  reg_sel = RegStepSecHi;
-      AddrStepNs:     reg_sel = RegStepNs;
-      AddrCmd:        reg_sel = RegCmd;
-      AddrPpsWidth:   reg_sel = RegPpsWidth;
-      AddrIntStatus:  reg_sel = RegIntStatus;
-      AddrIntEnable:  reg_sel = RegIntEnable;
-      default:        reg_sel = RegNone;
+    case (request.addr)
+      AddrId:                 reg_sel = RegId;
+      AddrParams:             reg_sel = RegParams;
+      AddrTimeSecLo:          reg_sel = RegTimeSecLo;
+      AddrTimeSecHi:          reg_sel = RegTimeSecHi;
+      AddrTimeNs:             reg_sel = RegTimeNs;
+      AddrTimeFrac:           reg_sel = RegTimeFrac;
+      AddrFrtLo:              reg_sel = RegFrtLo;
+      AddrFrtHi:              reg_sel = RegFrtHi;
+      AddrFreq:               reg_sel = RegFreq;
+      AddrSlewWord:           reg_sel = RegSlewWord;
+      AddrSlewCycles:         reg_sel = RegSlewCycles;
+      AddrStepSecLo:          reg_sel = RegStepSecLo;
+      AddrStepSecHi:          reg_sel = RegStepSecHi;
+      AddrStepNs:             reg_sel = RegStepNs;
+      AddrCmd:                reg_sel = RegCmd;
+      AddrPpsWidth:           reg_sel = RegPpsWidth;
+      AddrIntStatus:          reg_sel = RegIntStatus;
+      AddrIntEnable:          reg_sel = RegIntEnable;
+      AddrClockIdLo:          reg_sel = RegClockIdLo;
+      AddrClockIdHi:          reg_sel = RegClockIdHi;
+      AddrIpv4Addr:           reg_sel = RegIpv4Addr;
+      AddrTrkAgeLimit:        reg_sel = RegTrkAgeLimit;
+      AddrTrkLive:            reg_sel = RegTrkLive;
+      AddrServoCfg:           reg_sel = RegServoCfg;
+      AddrServoKa:            reg_sel = RegServoKa;
+      AddrServoKb:            reg_sel = RegServoKb;
+      AddrServoFreqLimit:     reg_sel = RegServoFreqLimit;
+      AddrServoOutlier:       reg_sel = RegServoOutlier;
+      AddrServoOutlierRun:    reg_sel = RegServoOutlierRun;
+      AddrServoStepThreshold: reg_sel = RegServoStepThreshold;
+      AddrServoPathDelay:     reg_sel = RegServoPathDelay;
+      AddrServoOffset:        reg_sel = RegServoOffset;
+      AddrServoFreq:          reg_sel = RegServoFreq;
+      default:                reg_sel = RegNone;
     endcase
 
-    if ((paddr & ~CaptureMask) == CaptureBase) begin
-      capture_index = paddr[4];
-      case (paddr[3:0])
+    if ((request.addr & ~CaptureMask) == CaptureBase) begin
+      capture_index = request.addr[4];
+      case (request.addr[3:0])
         4'h0:    reg_sel = RegCapSecLo;
         4'h4:    reg_sel = RegCapSecHi;
         4'h8:    reg_sel = RegCapNs;
@@ -199,9 +280,9 @@ module gi_regs
       endcase
     end
 
-    if ((paddr & ~DomainMask) == DomainBase) begin
-      domain_index = paddr[5:4];
-      case (paddr[3:0])
+    if ((request.addr & ~DomainMask) == DomainBase) begin
+      domain_index = request.addr[5:4];
+      case (request.addr[3:0])
         4'h0:    reg_sel = RegDomainCfg;
         4'h4:    reg_sel = RegDomainRrLo;
         4'h8:    reg_sel = RegDomainRrHi;
@@ -209,168 +290,225 @@ module gi_regs
       endcase
     end
 
-    if ((paddr & ~PortMask) == PortBase) begin
-      port_index = paddr[7:5];
-      case (paddr[4:0])
-        5'h00:   reg_sel = RegPortMode;
-        5'h04:   reg_sel = RegRxLatency;
-        5'h08:   reg_sel = RegTxLatency;
-        5'h0C:   reg_sel = RegAsymmetry;
-        5'h10:   reg_sel = RegLinkDelay;
+    if ((request.addr & ~RrMeasMask) == RrMeasBase) begin
+      domain_index = request.addr[4:3];
+      case (request.addr[2:0])
+        3'h0:    reg_sel = RegRrMeasLo;
+        3'h4:    reg_sel = RegRrMeasHi;
         default: reg_sel = RegNone;
       endcase
     end
 
-    if ((paddr & ~CounterMask) == CounterBase) begin
-      counter_port  = paddr[9:7];
-      counter_index = paddr[6:2];
-      if (paddr[1:0] == 2'b00 && 32'(counter_index) < NumCounters) begin
-        reg_sel = RegCounter;
-      end
+    if (port_hit != '0) begin
+      reg_sel = RegPort;
+    end
+
+    if (counter_hit) begin
+      reg_sel = RegCounter;
     end
   end
 
   // Access checks
-  assign access = psel && penable && pready;
-  assign read_only = reg_sel inside {RegId, RegParams, RegTimeSecLo, RegTimeSecHi, RegTimeNs,
-                                     RegTimeFrac, RegFrtLo, RegFrtHi, RegCapSecLo, RegCapSecHi,
-                                     RegCapNs, RegCapFrac};
-  assign step_invalid = (reg_sel == RegCmd) && pwdata[0] && (32'(step_ns) >= NsPerSecond);
-  assign error = (reg_sel == RegNone) || (pwrite && (read_only || (pstrb != 4'hF) || step_invalid));
-  assign write_ok = access && pwrite && !error;
-  assign read_ok = access && !pwrite && !error;
+  assign read_only = (reg_sel inside {RegId, RegParams, RegTimeSecLo, RegTimeSecHi, RegTimeNs, RegTimeFrac,
+                                      RegFrtLo, RegFrtHi, RegCapSecLo, RegCapSecHi, RegCapNs, RegCapFrac,
+                                      RegTrkLive, RegRrMeasLo, RegRrMeasHi, RegServoOffset, RegServoFreq})
+                   || ((port_hit & port_read_only) != '0);
+  assign step_invalid = (reg_sel == RegCmd) && request.data[0] && (32'(step_ns) >= NsPerSecond);
+  assign error = (reg_sel == RegNone) || (request.write && (read_only || (request.strb != '1) || step_invalid));
+  assign write_ok = access && request.write && !error;
+  assign read_ok = access && !request.write && !error;
 
-  assign pslverr = access && error;
-  assign prdata = read_ok ? read_data : '0;
-
-  // pready is a flop so that it rises together with engine_ready, one cycle after the reset releases.
+  // Response, one cycle after the access cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pready <= 1'b0;
+      pready  <= 1'b0;
+      pslverr <= 1'b0;
+      prdata  <= '0;
     end else begin
-      pready <= 1'b1;
+      pready  <= access;
+      pslverr <= access && error;
+      prdata  <= read_ok ? read_data : '0;
     end
   end
 
   // Read data
   always_comb begin
+    port_read = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      port_read |= port_data[p];
+    end
+  end
+
+  always_comb begin
     read_data = '0;
     case (reg_sel)
-      RegId:         read_data = IdValue;
+      RegId:                 read_data = IdValue;
       RegParams: begin
         read_data[PortW:0] = (PortW + 1)'(NumPorts);
         read_data[ParamsDomainsLsb+:4] = 4'(NumDomains);
         read_data[ParamsRlLsb+:8] = 8'(TxReadyLatency);
       end
-      RegTimeSecLo:  read_data = phc_status.time_now.sec[RegW-1:0];
+      RegTimeSecLo:          read_data = phc_status.time_now.sec[RegW-1:0];
       RegTimeSecHi: begin
         read_data[SecHiW-1:0] = snap_time.sec[SecW-1:RegW];
         read_data[EpochLsb+:EpochW] = snap_epoch;
       end
-      RegTimeNs:     read_data[PhcNsW-1:0] = snap_time.ns;
-      RegTimeFrac:   read_data = snap_time.frac;
-      RegFrtLo:      read_data = snap_frt[RegW-1:0];
-      RegFrtHi:      read_data = snap_frt[2*RegW-1:RegW];
-      RegFreq:       read_data = cfg.phc.freq_word;
-      RegSlewWord:   read_data = slew_word;
-      RegSlewCycles: read_data = phc_status.slew_remaining;
-      RegStepSecLo:  read_data = step_sec[RegW-1:0];
-      RegStepSecHi:  read_data[SecHiW-1:0] = step_sec[SecW-1:RegW];
-      RegStepNs:     read_data[PhcNsW-1:0] = step_ns;
-      RegPpsWidth:   read_data = cfg.phc.pps_width;
-      RegCapSecLo:   read_data = capture[capture_index].sec[RegW-1:0];
+      RegTimeNs:             read_data[PhcNsW-1:0] = snap_time.ns;
+      RegTimeFrac:           read_data = snap_time.frac;
+      RegFrtLo:              read_data = snap_frt[RegW-1:0];
+      RegFrtHi:              read_data = snap_frt[2*RegW-1:RegW];
+      RegFreq:               read_data = phc_reg.freq_word;
+      RegSlewWord:           read_data = slew_word;
+      RegSlewCycles:         read_data = phc_status.slew_remaining;
+      RegStepSecLo:          read_data = step_sec[RegW-1:0];
+      RegStepSecHi:          read_data[SecHiW-1:0] = step_sec[SecW-1:RegW];
+      RegStepNs:             read_data[PhcNsW-1:0] = step_ns;
+      RegPpsWidth:           read_data = phc_reg.pps_width;
+      RegCapSecLo:           read_data = capture[capture_index].sec[RegW-1:0];
       RegCapSecHi: begin
         read_data[SecHiW-1:0] = capture[capture_index].sec[SecW-1:RegW];
         read_data[EpochLsb+:EpochW] = capture[capture_index].epoch;
       end
-      RegCapNs:      read_data[PhcNsW-1:0] = capture[capture_index].ns[PhcNsW-1:0];
-      RegCapFrac:    read_data[TsFracW-1:0] = capture[capture_index].frac;
-      RegIntStatus:  read_data[IntW-1:0] = int_status;
-      RegIntEnable:  read_data[IntW-1:0] = int_enable;
+      RegCapNs:              read_data[PhcNsW-1:0] = capture[capture_index].ns[PhcNsW-1:0];
+      RegCapFrac:            read_data[TsFracW-1:0] = capture[capture_index].frac;
+      RegIntStatus:          read_data[IntW-1:0] = int_status;
+      RegIntEnable:          read_data[IntW-1:0] = int_enable;
+      RegClockIdLo:          read_data = node_reg.clock_id[RegW-1:0];
+      RegClockIdHi:          read_data = node_reg.clock_id[ClockIdW-1:RegW];
+      RegIpv4Addr:           read_data = node_reg.ipv4_addr;
+      RegTrkAgeLimit:        read_data[TrkAgeW-1:0] = trk_reg.age_limit;
+      RegTrkLive:            read_data[TrkCountW-1:0] = trk_live;
       RegDomainCfg: begin
-        read_data[DomainNumW-1:0] = cfg.domain[domain_index].number;
-        read_data[DomainValidBit] = cfg.domain[domain_index].valid;
+        read_data[DomainNumW-1:0] = domain_reg[domain_index].number;
+        read_data[DomainUpstreamLsb+:PortW] = domain_reg[domain_index].upstream_port;
+        read_data[DomainRrMeasuredBit] = rr_measured[domain_index];
+        read_data[DomainWindowLsb+:WindowW] = domain_reg[domain_index].rr_window;
+        read_data[DomainValidBit] = domain_reg[domain_index].valid;
       end
-      RegDomainRrLo: read_data = cfg.domain[domain_index].rr[RegW-1:0];
-      RegDomainRrHi: read_data[RrHiW-1:0] = cfg.domain[domain_index].rr[RrW-1:RegW];
-      RegPortMode: begin
-        read_data[0] = cfg.port[port_index].p2p;
-        read_data[1] = cfg.port[port_index].two_step_responder;
+      RegDomainRrLo:         read_data = domain_reg[domain_index].rr[RegW-1:0];
+      RegDomainRrHi:         read_data[RrHiW-1:0] = domain_reg[domain_index].rr[RrW-1:RegW];
+      RegRrMeasLo:           read_data = servo_status.rr[domain_index][RegW-1:0];
+      RegRrMeasHi: begin
+        read_data[RrHiW-1:0] = servo_status.rr[domain_index][RrW-1:RegW];
+        read_data[MeasuredValidBit] = servo_status.rr_valid[domain_index];
       end
-      RegRxLatency:  read_data = cfg.port[port_index].rx_latency;
-      RegTxLatency:  read_data = cfg.port[port_index].tx_latency;
-      RegAsymmetry:  read_data = cfg.port[port_index].asymmetry;
-      RegLinkDelay:  read_data = cfg.port[port_index].link_delay;
-      RegCounter: begin
-        for (int i = 0; i < NumCounters; i++) begin
-          if (32'(counter_index) == i) begin
-            read_data = counter[counter_port][i];
-          end
-        end
+      RegServoCfg: begin
+        read_data[ServoEnableBit] = servo_reg.enable;
+        read_data[ServoDomainLsb+:DomainIdxW] = servo_reg.domain;
+        read_data[ServoPathDelayBit] = servo_reg.path_delay_register;
       end
-      default:       read_data = '0;
+      RegServoKa:            read_data = servo_reg.ka;
+      RegServoKb:            read_data = servo_reg.kb;
+      RegServoFreqLimit:     read_data = servo_reg.freq_limit;
+      RegServoOutlier:       read_data = servo_reg.outlier_threshold;
+      RegServoOutlierRun:    read_data[RunW-1:0] = servo_reg.outlier_run;
+      RegServoStepThreshold: read_data = servo_reg.step_threshold;
+      RegServoPathDelay:     read_data = servo_reg.path_delay;
+      RegServoOffset:        read_data = servo_status.offset;
+      RegServoFreq:          read_data = servo_status.freq_word;
+      RegPort:               read_data = port_read;
+      RegCounter:            read_data = counter_data;
+      default:               read_data = '0;
     endcase
   end
 
-  // Configuration and command operands
+  // Configuration registers as written
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg <= '0;
+      domain_reg <= '0;
       for (int d = 0; d < NumDomains; d++) begin
-        cfg.domain[d].rr <= RrOne;
+        domain_reg[d].rr <= RrOne;
       end
-      step_sec   <= '0;
-      step_ns    <= '0;
-      slew_word  <= '0;
-      int_enable <= '0;
+      rr_measured <= '0;
+      phc_reg     <= '0;
+      trk_reg     <= '0;
+      servo_reg   <= '0;
+      node_reg    <= '0;
+      step_sec    <= '0;
+      step_ns     <= '0;
+      slew_word   <= '0;
+      int_enable  <= '0;
     end else if (write_ok) begin
       case (reg_sel)
-        RegFreq:       cfg.phc.freq_word <= pwdata;
-        RegPpsWidth:   cfg.phc.pps_width <= pwdata;
-        RegSlewWord:   slew_word <= pwdata;
-        RegStepSecLo:  step_sec[RegW-1:0] <= pwdata;
-        RegStepSecHi:  step_sec[SecW-1:RegW] <= pwdata[SecHiW-1:0];
-        RegStepNs:     step_ns <= pwdata[PhcNsW-1:0];
-        RegIntEnable:  int_enable <= pwdata[IntW-1:0];
+        RegFreq:               phc_reg.freq_word <= request.data;
+        RegPpsWidth:           phc_reg.pps_width <= request.data;
+        RegSlewWord:           slew_word <= request.data;
+        RegStepSecLo:          step_sec[RegW-1:0] <= request.data;
+        RegStepSecHi:          step_sec[SecW-1:RegW] <= request.data[SecHiW-1:0];
+        RegStepNs:             step_ns <= request.data[PhcNsW-1:0];
+        RegIntEnable:          int_enable <= request.data[IntW-1:0];
+        RegClockIdLo:          node_reg.clock_id[RegW-1:0] <= request.data;
+        RegClockIdHi:          node_reg.clock_id[ClockIdW-1:RegW] <= request.data;
+        RegIpv4Addr:           node_reg.ipv4_addr <= request.data;
+        RegTrkAgeLimit:        trk_reg.age_limit <= request.data[TrkAgeW-1:0];
         RegDomainCfg: begin
-          cfg.domain[domain_index].number <= pwdata[DomainNumW-1:0];
-          cfg.domain[domain_index].valid  <= pwdata[DomainValidBit];
+          domain_reg[domain_index].number        <= request.data[DomainNumW-1:0];
+          domain_reg[domain_index].upstream_port <= request.data[DomainUpstreamLsb+:PortW];
+          domain_reg[domain_index].rr_window     <= request.data[DomainWindowLsb+:WindowW];
+          domain_reg[domain_index].valid         <= request.data[DomainValidBit];
+          rr_measured[domain_index]              <= request.data[DomainRrMeasuredBit];
         end
-        RegDomainRrLo: cfg.domain[domain_index].rr[RegW-1:0] <= pwdata;
-        RegDomainRrHi: cfg.domain[domain_index].rr[RrW-1:RegW] <= pwdata[RrHiW-1:0];
-        RegPortMode: begin
-          cfg.port[port_index].p2p                <= pwdata[0];
-          cfg.port[port_index].two_step_responder <= pwdata[1];
+        RegDomainRrLo:         domain_reg[domain_index].rr[RegW-1:0] <= request.data;
+        RegDomainRrHi:         domain_reg[domain_index].rr[RrW-1:RegW] <= request.data[RrHiW-1:0];
+        RegServoCfg: begin
+          servo_reg.enable              <= request.data[ServoEnableBit];
+          servo_reg.domain              <= request.data[ServoDomainLsb+:DomainIdxW];
+          servo_reg.path_delay_register <= request.data[ServoPathDelayBit];
         end
-        RegRxLatency:  cfg.port[port_index].rx_latency <= pwdata;
-        RegTxLatency:  cfg.port[port_index].tx_latency <= pwdata;
-        RegAsymmetry:  cfg.port[port_index].asymmetry <= pwdata;
-        RegLinkDelay:  cfg.port[port_index].link_delay <= pwdata;
-        default:       ;
+        RegServoKa:            servo_reg.ka <= request.data;
+        RegServoKb:            servo_reg.kb <= request.data;
+        RegServoFreqLimit:     servo_reg.freq_limit <= request.data;
+        RegServoOutlier:       servo_reg.outlier_threshold <= request.data;
+        RegServoOutlierRun:    servo_reg.outlier_run <= request.data[RunW-1:0];
+        RegServoStepThreshold: servo_reg.step_threshold <= request.data;
+        RegServoPathDelay:     servo_reg.path_delay <= request.data;
+        default:               ;
       endcase
     end
   end
 
-  // PHC commands
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phc_cmd.step        <= 1'b0;
-      phc_cmd.slew        <= 1'b0;
-      phc_cmd.slew_word   <= '0;
-      phc_cmd.slew_cycles <= '0;
-    end else begin
-      phc_cmd.step <= write_ok && (reg_sel == RegCmd) && pwdata[0];
-      phc_cmd.slew <= write_ok && (reg_sel == RegSlewCycles);
-      if (write_ok && (reg_sel == RegSlewCycles)) begin
-        phc_cmd.slew_word   <= slew_word;
-        phc_cmd.slew_cycles <= pwdata;
+  // Values in force
+  always_comb begin
+    cfg.port  = port_cfg;
+    cfg.trk   = trk_reg;
+    cfg.servo = servo_reg;
+    cfg.node  = node_reg;
+
+    cfg.phc   = phc_reg;
+    if (servo_reg.enable) begin
+      cfg.phc.freq_word = servo_status.freq_word;
+    end
+
+    cfg.domain = domain_reg;
+    for (int d = 0; d < NumDomains; d++) begin
+      if (rr_measured[d] && servo_status.rr_valid[d]) begin
+        cfg.domain[d].rr = servo_status.rr[d];
       end
     end
   end
 
-  // The step operands cannot change in the cycle of a step command, so they go out as held.
-  assign phc_cmd.step_sec = step_sec;
-  assign phc_cmd.step_ns  = step_ns;
+  // PHC commands. A written step wins over a servo step in the same cycle, which is lost.
+  assign command_step = write_ok && (reg_sel == RegCmd) && request.data[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phc_cmd <= '0;
+    end else begin
+      phc_cmd.step <= command_step || servo_step.valid;
+      phc_cmd.slew <= write_ok && (reg_sel == RegSlewCycles);
+      if (command_step) begin
+        phc_cmd.step_sec <= step_sec;
+        phc_cmd.step_ns  <= step_ns;
+      end else if (servo_step.valid) begin
+        phc_cmd.step_sec <= servo_step.sec;
+        phc_cmd.step_ns  <= servo_step.ns;
+      end
+      if (write_ok && (reg_sel == RegSlewCycles)) begin
+        phc_cmd.slew_word   <= slew_word;
+        phc_cmd.slew_cycles <= request.data;
+      end
+    end
+  end
 
   // Time snapshot
   always_ff @(posedge clk or negedge rst_n) begin
@@ -409,7 +547,7 @@ module gi_regs
       irq        <= 1'b0;
     end else begin
       if (write_ok && (reg_sel == RegIntStatus)) begin
-        int_status <= (int_status & ~pwdata[IntW-1:0]) | int_set;
+        int_status <= (int_status & ~request.data[IntW-1:0]) | int_set;
       end else begin
         int_status <= int_status | int_set;
       end
@@ -417,55 +555,42 @@ module gi_regs
     end
   end
 
-  // Counter events, registered once because they come from every port
-  for (genvar p = 0; p < NumPorts; p++) begin : g_counter_event
-    assign counter_event[p] = {
-      patch_cnt[p].saturated,
-      patch_cnt[p].poisoned,
-      patch_cnt[p].corrected,
-      egress_cnt[p].two_step_unhandled,
-      egress_cnt[p].metadata_missing,
-      egress_cnt[p].header_mismatch,
-      egress_cnt[p].fabric_underrun,
-      egress_cnt[p].link_down_discard,
-      egress_cnt[p].launched,
-      parse_cnt[p].stamp_missing,
-      parse_cnt[p].overflow,
-      parse_cnt[p].unknown_domain,
-      parse_cnt[p].fcs_error,
-      parse_cnt[p].mac_error,
-      parse_cnt[p].malformed,
-      parse_cnt[p].truncated,
-      parse_cnt[p].ptp_frame
-    };
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        counter_event_q[p] <= '0;
-      end else begin
-        counter_event_q[p] <= counter_event[p];
-      end
-    end
+  // Port banks
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    gi_regs_port #(
+      .PortIndex(p),
+      .AddrW    (AddrW)
+    ) u_port (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .addr       (request.addr),
+      .write      (write_ok),
+      .data       (request.data),
+      .pdly_status(pdly_status[p]),
+      .hit        (port_hit[p]),
+      .read_only  (port_read_only[p]),
+      .read_data  (port_data[p]),
+      .cfg        (port_cfg[p])
+    );
   end
 
-  // Saturating counters. A clear and an increment in the same cycle leave 1.
-  for (genvar p = 0; p < NumPorts; p++) begin : g_counter_port
-    for (genvar i = 0; i < NumCounters; i++) begin : g_counter
-      logic clear;
-
-      assign clear = write_ok && (reg_sel == RegCounter) && (32'(counter_port) == p) && (32'(counter_index) == i);
-
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          counter[p][i] <= '0;
-        end else if (clear) begin
-          counter[p][i] <= CounterW'(counter_event_q[p][i]);
-        end else if (counter_event_q[p][i] && (counter[p][i] != '1)) begin
-          counter[p][i] <= counter[p][i] + 1'b1;
-        end
-      end
-    end
-  end
+  // Counters
+  gi_regs_counters #(
+    .AddrW(AddrW)
+  ) u_counters (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .parse_cnt (parse_cnt),
+    .egress_cnt(egress_cnt),
+    .patch_cnt (patch_cnt),
+    .pdly_cnt  (pdly_cnt),
+    .trk_cnt   (trk_cnt),
+    .servo_cnt (servo_cnt),
+    .addr      (request.addr),
+    .clear     (write_ok),
+    .hit       (counter_hit),
+    .read_data (counter_data)
+  );
 
 `ifndef SYNTHESIS
   initial begin
@@ -473,27 +598,46 @@ module gi_regs
     else $fatal(1, "gi_regs needs AddrW >= 12");
   end
 
+  // Each check below looks one cycle back, so it starts only once a cycle out of reset has passed
+  logic past_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      past_valid <= 1'b0;
+    end else begin
+      past_valid <= 1'b1;
+    end
+  end
+
   // APB protocol
+  logic [AddrW+1+RegW+StrbW-1:0] apb_request;
+  assign apb_request = {paddr, pwrite, pwdata, pstrb};
+
   a_penable_psel :
   assert property (@(posedge clk) disable iff (!rst_n) penable |-> psel);
 
   a_setup_access :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(psel && !penable) |-> psel && penable);
 
-  logic [AddrW+1+RegW+StrbW-1:0] request;
-  assign request = {paddr, pwrite, pwdata, pstrb};
-
-  a_access_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> $stable(request));
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(psel && !pready) |-> $stable(apb_request));
 
   a_access_end :
-  assert property (@(posedge clk) disable iff (!rst_n) access |=> !penable);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(pready) |-> !penable);
 
-  a_pslverr_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access);
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   access |-> {request.addr, request.write, request.data, request.strb} == apb_request);
+
+  // Exactly one wait state
+  a_wait_state :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> pready == $past(access));
+
+  a_pslverr_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
 
   a_prdata_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !read_ok |-> prdata == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) !pready || pslverr |-> prdata == '0);
 
   a_pready_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({pready, pslverr, irq}));
@@ -502,27 +646,43 @@ module gi_regs
   assert property (@(posedge clk) !rst_n |-> !pready);
 
   // Command pulses
-  a_step_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) phc_cmd.step |=> !phc_cmd.step);
+  logic [SecW+PhcNsW-1:0] command_operands;
+  logic [SecW+PhcNsW-1:0] written_operands;
+  logic [SecW+PhcNsW-1:0] servo_operands;
+
+  assign command_operands = {phc_cmd.step_sec, phc_cmd.step_ns};
+  assign written_operands = {step_sec, step_ns};
+  assign servo_operands   = {servo_step.sec, servo_step.ns};
 
   a_slew_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) phc_cmd.slew |=> !phc_cmd.slew);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(phc_cmd.slew) |-> !phc_cmd.slew);
 
   a_step_ns_range :
   assert property (@(posedge clk) disable iff (!rst_n) phc_cmd.step |-> 32'(phc_cmd.step_ns) < NsPerSecond);
 
-  // Interrupts
-  a_int_set_wins :
-  assert property (@(posedge clk) disable iff (!rst_n) int_set != '0 |=> (int_status & $past(
-      int_set
-  )) == $past(
-      int_set
+  a_written_step_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
+      command_step
+  ) |-> phc_cmd.step && command_operands == $past(
+      written_operands
   ));
 
+  a_servo_step :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
+      servo_step.valid && !command_step
+  ) |-> phc_cmd.step && command_operands == $past(
+      servo_operands
+  ));
+
+  // Interrupts
+  logic [IntW-1:0] int_cleared;
+  assign int_cleared = (write_ok && (reg_sel == RegIntStatus)) ? request.data[IntW-1:0] & ~int_set : '0;
+
+  a_int_set_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> (int_status & $past(int_set)) == $past(int_set));
+
   a_int_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) write_ok && (reg_sel == RegIntStatus) |=> (int_status & $past(
-      pwdata[IntW-1:0] & ~int_set
-  )) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> (int_status & $past(int_cleared)) == '0);
 
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |($past(int_status & int_enable)));
