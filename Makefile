@@ -65,6 +65,14 @@ elab:
 synth:
 	@$(synth_run)
 
+# Formal proof of the tracker, and reachability of its corner cases
+
+.PHONY: formal
+
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	cd formal && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD_DIR))/formal/gi_trk gi_trk.sby
+
 # Test suites, each module a run of its own on every simulator
 
 define load_suite

@@ -17,6 +17,9 @@ rtl/gi_patch.sv
 rtl/gi_phc.sv
 rtl/gi_rtc_mul.sv
 rtl/gi_rtc.sv
+rtl/gi_trk_free.sv
+rtl/gi_trk_age.sv
+rtl/gi_trk_egress.sv
 rtl/gi_trk.sv
 rtl/gi_pdly.sv
 rtl/gi_servo.sv

@@ -8,12 +8,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/gi_pkg.sv"
 // the linter counts as synchronous uses of the same net.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/gi_rst_sync.sv"
 
-// The tracker, the peer delay unit and generated frames are not built yet, so these top-level nets have no reader
-lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_top.sv" -match "*'trk_req'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_top.sv" -match "*'evt_valid'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_top.sv" -match "*'evt'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_top.sv" -match "*'trk_egr_valid'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_top.sv" -match "*'trk_egr'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_top.sv" -match "*'stamp_report_valid'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_top.sv" -match "*'stamp_report'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_top.sv" -match "*'gen_ready'*"
+// The upper add of the correction pipeline takes the carry of the stage before below its
+// lowest bit, so that it is the carry in of one add, and the lowest bit of the sum has no reader
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_rtc.sv" -match "*'top'[0]*"
