@@ -1,5 +1,6 @@
 rtl/gi_pkg.sv
 rtl/common/gi_crc32_step.sv
+rtl/common/gi_div.sv
 rtl/common/gi_fifo.sv
 rtl/common/gi_hdr_walk.sv
 rtl/common/gi_ram_1p.sv

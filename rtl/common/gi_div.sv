@@ -1,0 +1,120 @@
+// Unsigned restoring divider, one quotient bit per cycle, done NumW + 1 cycles after start
+
+module gi_div #(
+  parameter int unsigned NumW = 64,
+  parameter int unsigned DenW = 64
+) (
+  input  logic            clk,
+  input  logic            rst_n,
+  input  logic            start,
+  input  logic [NumW-1:0] numerator,
+  input  logic [DenW-1:0] denominator,
+  output logic            busy,
+  output logic            done,
+  output logic [NumW-1:0] quotient,
+  output logic [DenW-1:0] remainder
+);
+
+  localparam int unsigned CountW = $clog2(NumW + 1);
+
+  localparam int unsigned ChunkW = 16;
+  localparam int unsigned Chunks = (DenW + ChunkW) / ChunkW;
+  localparam int unsigned PaddedW = Chunks * ChunkW;
+
+  logic [   DenW-1:0] divisor;
+  logic [ CountW-1:0] bits_left;
+  logic [PaddedW-1:0] shifted;
+  logic [PaddedW-1:0] subtrahend;
+  logic [PaddedW-1:0] difference;
+  logic [   Chunks:0] borrow;
+  logic [   DenW-1:0] trial;
+  logic               fits;
+
+  // The partial remainder stays below the divisor, so DenW + 1 bits hold the shifted value.
+  // A zero divisor always fits and leaves an all-ones quotient.
+  assign shifted    = PaddedW'({remainder, quotient[NumW-1]});
+  assign subtrahend = PaddedW'(divisor);
+
+  // Each chunk is subtracted for both incoming borrows and the borrow ripples through the
+  // selects only, because a full-width carry chain does not fit the clock.
+  assign borrow[0]  = 1'b0;
+
+  for (genvar chunk = 0; chunk < Chunks; chunk++) begin : g_chunk
+    logic [ChunkW-1:0] minuend;
+    logic [ChunkW-1:0] inverted;
+    logic [  ChunkW:0] plain;
+    logic [  ChunkW:0] borrowed;
+
+    assign minuend  = shifted[ChunkW*chunk+:ChunkW];
+    assign inverted = ~subtrahend[ChunkW*chunk+:ChunkW];
+    assign plain    = {1'b0, minuend} + {1'b1, inverted} + 1'b1;
+    assign borrowed = {1'b0, minuend} + {1'b1, inverted};
+    assign difference[ChunkW*chunk+:ChunkW] = borrow[chunk] ? borrowed[ChunkW-1:0] : plain[ChunkW-1:0];
+    assign borrow[chunk+1] = borrow[chunk] ? borrowed[ChunkW] : plain[ChunkW];
+  end
+
+  assign trial = difference[DenW-1:0];
+  assign fits  = !borrow[Chunks];
+
+  // The padding above the shifted remainder always subtracts to zero
+  logic unused_padding;
+
+  assign unused_padding = ^difference[PaddedW-1:DenW];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy      <= 1'b0;
+      done      <= 1'b0;
+      bits_left <= '0;
+    end else begin
+      done <= 1'b0;
+      if (busy) begin
+        bits_left <= bits_left - CountW'(1);
+        if (bits_left == CountW'(1)) begin
+          busy <= 1'b0;
+          done <= 1'b1;
+        end
+      end else if (start) begin
+        busy      <= 1'b1;
+        bits_left <= CountW'(NumW);
+      end
+    end
+  end
+
+  // Datapath
+  always_ff @(posedge clk) begin
+    if (busy) begin
+      quotient <= {quotient[NumW-2:0], fits};
+      if (fits) begin
+        remainder <= trial;
+      end else begin
+        remainder <= {remainder[DenW-2:0], quotient[NumW-1]};
+      end
+    end else if (start) begin
+      quotient  <= numerator;
+      remainder <= '0;
+      divisor   <= denominator;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_done_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
+
+  a_done_ends_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy && $past(busy));
+
+  a_start_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) start && !busy |=> busy);
+
+  a_run_length :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(busy) |-> busy [* NumW] ##1 done);
+
+  a_remainder_below_divisor :
+  assert property (@(posedge clk) disable iff (!rst_n) done && divisor != '0 |-> remainder < divisor);
+
+  a_zero_divisor :
+  assert property (@(posedge clk) disable iff (!rst_n) done && divisor == '0 |-> quotient == '1);
+`endif
+
+endmodule
