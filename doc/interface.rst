@@ -579,7 +579,8 @@ sourcePortIdentity. ``PORT_MODE.two_step_responder`` selects the form:
   turnaround that is negative or reaches 2^40 poisons the response.
 * Two-step: the Pdelay_Resp has twoStepFlag 1, requestReceiptTimestamp ``t2`` and correctionField
   ``-(t2 mod 2^16)``. Once it has left, a Pdelay_Resp_Follow_Up follows with the same sequenceId, domainNumber and
-  requestingPortIdentity, responseOriginTimestamp ``t3`` and correctionField ``CF_req + (t3 mod 2^16)``. A
+  requestingPortIdentity, responseOriginTimestamp ``t3`` and correctionField ``CF_req + (t3 mod 2^16)`` (modulo
+  2^64). A
   Pdelay_Resp discarded for a down link gets no Pdelay_Resp_Follow_Up.
 
 A request that arrives while the port still answers an earlier one waits, and the port holds up to two. A further
@@ -589,9 +590,11 @@ Requester
 ~~~~~~~~~
 
 A port with ``PDLY_CFG.enable`` sends a Pdelay_Req every ``PDLY_INTERVAL`` cycles, the first one ``PDLY_INTERVAL``
-cycles after the enable is written, and counts each that leaves in ``pdly_req_sent``. The exchange of a request is
-open until its response is complete or ``PDLY_TIMEOUT`` cycles have passed since the request left; a timeout advances
-``pdly_timeouts``. Sending a new request closes the exchange of the one before.
+cycles after the enable is written, and counts each that leaves in ``pdly_req_sent``. An interval of 0 sends no
+requests. The exchange of a request is open until its response is complete or ``PDLY_TIMEOUT`` cycles have passed
+since the request left, counted from ``RL`` cycles before its first beat reaches the MAC; a timeout advances
+``pdly_timeouts``. Sending a new request, or clearing ``PDLY_CFG.enable`` or ``PORT_MODE.p2p``, closes the open
+exchange, and a response that arrives later is discarded. Only the first Pdelay_Resp of an exchange counts.
 
 A Pdelay_Resp belongs to the open exchange when it arrives on the port with a stamp, carries the request's sequenceId
 and has the requestingPortIdentity ``CLOCK_ID``, ``p + 1``. With twoStepFlag 0 it completes the exchange. With
@@ -612,10 +615,11 @@ the port's neighborRateRatio in force. A sample with ``t4 - t1`` (mod 2^64) at o
 sets ``M = M + floor((D - M) / 2^s)`` with ``s = PDLY_CFG.avg_shift``.
 
 neighborRateRatio is measured over a window of ``N = PDLY_CFG.window`` exchanges (a window of 0 counts as 1). Every
-completed two-step exchange whose ``t3`` is not zero takes part. The first becomes the anchor ``(t3a, t4a)``. The
+completed two-step exchange whose ``t3`` is not zero takes part, with the responder's corrected time
+``t3c = t3 + CF_follow_up``, which carries the fraction of ``t3``. The first becomes the anchor ``(t3a, t4a)``. The
 ``N``-th after the anchor gives::
 
-   nRR = floor( (t3 - t3a) * 2^40 / (t4 - t4a) )
+   nRR = floor( (t3c - t3a) * 2^40 / (t4 - t4a) )
 
 and becomes the next anchor. A ratio outside ``[2^39, 3 * 2^39)`` is discarded and advances ``pdly_discarded``. An
 exchange whose responder sourcePortIdentity differs from the anchor's restarts the window with itself as the anchor.

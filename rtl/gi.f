@@ -1,4 +1,5 @@
 rtl/gi_pkg.sv
+rtl/gi_pdly_pkg.sv
 rtl/common/gi_crc32_step.sv
 rtl/common/gi_div.sv
 rtl/common/gi_fifo.sv
@@ -22,6 +23,11 @@ rtl/gi_trk_free.sv
 rtl/gi_trk_age.sv
 rtl/gi_trk_egress.sv
 rtl/gi_trk.sv
+rtl/gi_pdly_mul.sv
+rtl/gi_pdly_gen.sv
+rtl/gi_pdly_port.sv
+rtl/gi_pdly_meas.sv
+rtl/gi_pdly_engine.sv
 rtl/gi_pdly.sv
 rtl/gi_servo.sv
 rtl/gi_regs_counters.sv

@@ -1,0 +1,279 @@
+// Frame builder of one port. The whole frame is laid out as wires from the message fields and
+// the port's addresses, and one beat of it is loaded into the output register at a time. The
+// CRC runs over the beats as they are loaded, so the FCS goes straight into the last beat.
+
+module gi_pdly_gen
+  import gi_pkg::*;
+  import gi_pdly_pkg::*;
+#(
+  parameter int unsigned PortIndex = 0,
+  parameter type beat_t = gi_beat_t
+) (
+  input  logic                   clk,
+  input  logic                   rst_n,
+
+  // Frame to send; the fields stay stable from the cycle after start until done
+  input  logic                   start,
+  input  gi_pdly_frame_t         frame,
+  input  logic [ MacAddrW-1:0]   mac_addr,
+  input  logic [ ClockIdW-1:0]   clock_id,
+  input  logic [Ipv4AddrW-1:0]   ipv4_addr,
+  input  logic [          15:0]  ipv4_checksum,
+  output logic                   busy,
+  output logic                   done,
+
+  // Toward egress
+  output logic                   gen_valid,
+  output beat_t                  gen_beat,
+  input  logic                   gen_ready,
+  input  logic                   report_valid
+);
+
+  localparam int unsigned CrcW = 32;
+  localparam int unsigned LaidBytes = (2 ** BeatIndexW) * KeepW;
+  localparam logic [CrcW-1:0] CrcInit = 32'hFFFF_FFFF;
+  localparam int unsigned ByteCountW = $clog2(KeepW + 1);
+  localparam int unsigned L2Beats = (L2DataBytes + FrameFcsBytes + KeepW - 1) / KeepW;
+  localparam int unsigned UdpBeats = (UdpDataBytes + FrameFcsBytes + KeepW - 1) / KeepW;
+  localparam int unsigned L2Tail = L2DataBytes % KeepW;
+  localparam int unsigned UdpTail = UdpDataBytes % KeepW;
+
+  if ((L2Tail != 0 && L2Tail != KeepW - FrameFcsBytes) || (UdpTail != 0 && UdpTail != KeepW - FrameFcsBytes))
+  begin : g_tail_check
+    $error("frame lengths must leave the FCS in one beat");
+  end
+
+  localparam int unsigned IpBytes = 20;
+  localparam int unsigned UdpBytes = 8;
+  localparam logic [15:0] PortNumber = 16'(PortIndex + 1);
+  localparam logic [47:0] L2Destination = 48'h0180_C200_000E;
+  localparam logic [47:0] UdpDestination = 48'h0100_5E00_006B;
+  localparam logic [31:0] GroupAddress = 32'hE000_006B;
+  localparam logic [15:0] EtherTypePtp = 16'h88F7;
+  localparam logic [15:0] EtherTypeIpv4 = 16'h0800;
+  localparam logic [15:0] EventPort = 16'd319;
+  localparam logic [7:0] IpVersionLength = 8'h45;
+  localparam logic [7:0] IpTtl = 8'd1;
+  localparam logic [7:0] IpProtocolUdp = 8'd17;
+  localparam logic [15:0] IpTotalLength = 16'(IpBytes + UdpBytes + PtpMessageBytes);
+  localparam logic [15:0] UdpLength = 16'(UdpBytes + PtpMessageBytes);
+  localparam logic [3:0] VersionPtp = 4'd2;
+  localparam logic [7:0] ControlOther = 8'h05;
+  localparam logic [7:0] IntervalUnset = 8'h7F;
+
+  // Headers and message in wire order, first byte on the left
+  logic [8*PtpMessageBytes-1:0] message;
+  logic [8*L2DataBytes-1:0] l2_wire;
+  logic [8*UdpDataBytes-1:0] udp_wire;
+
+  assign message = {
+    4'h0,
+    frame.msg_type,
+    4'h0,
+    VersionPtp,
+    16'(PtpMessageBytes),
+    frame.domain_num,
+    8'h00,
+    6'd0,
+    frame.two_step,
+    9'd0,
+    frame.cf,
+    32'd0,
+    clock_id,
+    PortNumber,
+    frame.seq_id,
+    ControlOther,
+    IntervalUnset,
+    frame.body_ts,
+    frame.req_port_id
+  };
+
+  assign l2_wire = {L2Destination, mac_addr, EtherTypePtp, message};
+
+  assign udp_wire = {
+    UdpDestination,
+    mac_addr,
+    EtherTypeIpv4,
+    IpVersionLength,
+    8'h00,
+    IpTotalLength,
+    32'd0,
+    IpTtl,
+    IpProtocolUdp,
+    ipv4_checksum,
+    ipv4_addr,
+    GroupAddress,
+    EventPort,
+    EventPort,
+    UdpLength,
+    16'd0,
+    message
+  };
+
+  // Lane order, first byte in lane 0 of beat 0
+  logic [LaidBytes-1:0][7:0] l2_bytes;
+  logic [LaidBytes-1:0][7:0] udp_bytes;
+
+  always_comb begin
+    l2_bytes  = '0;
+    udp_bytes = '0;
+    for (int i = 0; i < L2DataBytes; i++) begin
+      l2_bytes[i] = l2_wire[8*(L2DataBytes-1-i)+:8];
+    end
+    for (int i = 0; i < UdpDataBytes; i++) begin
+      udp_bytes[i] = udp_wire[8*(UdpDataBytes-1-i)+:8];
+    end
+  end
+
+  // Beat select, one beat ahead of the output register so the CRC starts from a flop
+  logic [BeatIndexW-1:0] index_q;
+  logic [BeatIndexW-1:0] last_index;
+  logic [ByteCountW-1:0] tail_bytes;
+  logic [DataW-1:0] select_data;
+  logic [DataW-1:0] data_q;
+  logic data_last_q;
+
+  assign last_index  = frame.udp ? BeatIndexW'(UdpBeats - 1) : BeatIndexW'(L2Beats - 1);
+  assign tail_bytes  = frame.udp ? ByteCountW'(UdpTail) : ByteCountW'(L2Tail);
+  assign select_data = frame.udp ? udp_bytes[KeepW*index_q+:KeepW] : l2_bytes[KeepW*index_q+:KeepW];
+
+  // CRC and FCS
+  logic [ByteCountW-1:0] load_bytes;
+  logic [CrcW-1:0] crc_q;
+  logic [CrcW-1:0] crc_next;
+  beat_t load_beat;
+
+  assign load_bytes = data_last_q ? tail_bytes : ByteCountW'(KeepW);
+
+  gi_crc32_step u_crc (
+    .crc_in (crc_q),
+    .data   (data_q),
+    .bytes  (load_bytes),
+    .crc_out(crc_next)
+  );
+
+  // Both frame lengths leave the FCS at lane 0 or lane 4 of the last beat, never across two beats
+  localparam int unsigned FcsLane = KeepW - FrameFcsBytes;
+
+  always_comb begin
+    load_beat.data = data_q;
+    load_beat.keep = '1;
+    load_beat.last = data_last_q;
+    if (data_last_q && tail_bytes == ByteCountW'(FcsLane)) begin
+      load_beat.data[DataW-1:8*FcsLane] = ~crc_next;
+    end else if (data_last_q) begin
+      load_beat.data = DataW'(~crc_next);
+      load_beat.keep = KeepW'((1 << FrameFcsBytes) - 1);
+    end
+  end
+
+  // Frame control. The first two cycles after start fill the select stage and then the output.
+  typedef enum logic [1:0] {
+    FillNone,
+    FillOutput,
+    FillSelect
+  } fill_e;
+
+  fill_e fill_q;
+  logic  taken;
+  logic  last_taken;
+  logic  advance;
+  logic  select;
+  logic  first_taken_q;
+  logic  reported_q;
+  logic  sent_q;
+  logic  reported;
+  logic  sent;
+
+  assign taken = gen_valid && gen_ready;
+  assign last_taken = taken && gen_beat.last;
+  assign advance = (fill_q == FillOutput) || (taken && !gen_beat.last);
+  assign select = (fill_q == FillSelect) || advance;
+  assign sent = sent_q || last_taken;
+  assign reported = reported_q || report_valid;
+  assign done = busy && (fill_q == FillNone) && sent && reported;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy          <= 1'b0;
+      fill_q        <= FillNone;
+      gen_valid     <= 1'b0;
+      gen_beat      <= '0;
+      index_q       <= '0;
+      data_last_q   <= 1'b0;
+      crc_q         <= CrcInit;
+      first_taken_q <= 1'b0;
+      sent_q        <= 1'b0;
+      reported_q    <= 1'b0;
+    end else begin
+      if (start && !busy) begin
+        busy          <= 1'b1;
+        fill_q        <= FillSelect;
+        crc_q         <= CrcInit;
+        index_q       <= '0;
+        first_taken_q <= 1'b0;
+        sent_q        <= 1'b0;
+        reported_q    <= 1'b0;
+      end else begin
+        if (fill_q == FillSelect) begin
+          fill_q <= FillOutput;
+        end else if (fill_q == FillOutput) begin
+          fill_q <= FillNone;
+        end
+        if (done) begin
+          busy <= 1'b0;
+        end
+        first_taken_q <= first_taken_q || taken;
+        sent_q        <= sent;
+        reported_q    <= reported;
+      end
+
+      if (select) begin
+        data_last_q <= (index_q == last_index);
+        index_q     <= (index_q == last_index) ? index_q : index_q + 1'b1;
+      end
+
+      if (advance) begin
+        gen_valid <= 1'b1;
+        gen_beat  <= load_beat;
+        crc_q     <= crc_next;
+      end else if (last_taken) begin
+        gen_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (select) begin
+      data_q <= select_data;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
+
+  a_frame_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) busy && !$rose(busy) |-> $stable(frame));
+
+  a_valid_held :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_valid && !gen_ready |=> gen_valid && $stable(gen_beat));
+
+  a_valid_only_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_valid |-> busy);
+
+  // One report per frame, never before its first beat has left
+  a_report_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> busy && !reported_q);
+
+  a_report_after_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> first_taken_q || taken);
+
+  a_crc_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_q == FillOutput |-> crc_q == CrcInit);
+
+  a_index_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> index_q <= last_index);
+`endif
+
+endmodule
