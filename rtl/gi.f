@@ -1,5 +1,6 @@
 rtl/gi_pkg.sv
 rtl/gi_pdly_pkg.sv
+rtl/gi_servo_pkg.sv
 rtl/common/gi_crc32_step.sv
 rtl/common/gi_div.sv
 rtl/common/gi_fifo.sv
@@ -29,6 +30,8 @@ rtl/gi_pdly_port.sv
 rtl/gi_pdly_meas.sv
 rtl/gi_pdly_engine.sv
 rtl/gi_pdly.sv
+rtl/gi_servo_intake.sv
+rtl/gi_servo_mac.sv
 rtl/gi_servo.sv
 rtl/gi_regs_counters.sv
 rtl/gi_regs_port.sv
