@@ -1,10 +1,9 @@
 // Hardware clock and free-running time base. We run a lead counter
 // TxReadyLatency cycles ahead of the published time, so the slot granted now
 // has its stamp ready, and a delay line gives the published time, the history,
-// PPS and the capture stamps. The nanoseconds are split into a fine part (the
-// low 8 bits with the fraction) and a coarse part, so the per-cycle add stays
-// 42 bits wide and the coarse part and the seconds only select among
-// candidates formed beside it.
+// PPS and the capture stamps. The lead counter is cut into pieces that each run
+// a cycle behind the one below, so that every add is short, and the pieces meet
+// again in the delay line.
 
 module gi_phc
   import gi_pkg::*;
@@ -27,13 +26,16 @@ module gi_phc
 
   // Split of the nanoseconds; 2^FineNsW divides 10^9
   localparam int unsigned FineNsW = 8;
-  localparam int unsigned FineW = FineNsW + PhcFracW;
-  localparam int unsigned FineSumW = FineW + 2;
+  localparam int unsigned FineSumW = FineNsW + 2;
   localparam int unsigned CoarseW = PhcNsW - FineNsW;
   localparam int unsigned CoarseSumW = CoarseW + 1;
-  localparam logic [CoarseSumW-1:0] CoarseWrap = CoarseSumW'(NsPerSecond >> FineNsW);
+  localparam logic [CoarseSumW:0] OneWrap = (CoarseSumW + 1)'(NsPerSecond >> FineNsW);
+  localparam logic [CoarseSumW:0] TwoWraps = 2 * OneWrap;
+  localparam int unsigned HalfFracW = PhcFracW / 2;
   localparam int unsigned SecHalfW = SecW / 2;
-  localparam logic [FineSumW-1:0] NominalIncrement = FineSumW'({IncNs, IncFrac});
+
+  // Delay line stage where the pieces of the lead counter meet
+  localparam int unsigned Aligned = 4;
 
   // FRT counters are split where a carry comes at most every hundred cycles
   localparam int unsigned FrtLowW = 40;
@@ -48,13 +50,45 @@ module gi_phc
   } lead_t;
 
   // Time after a number of nominal cycles from zero, for reset values
+  function automatic logic [PhcNsW+PhcFracW-1:0] nominal_total(int unsigned cycles);
+    return (PhcNsW + PhcFracW)'(cycles) * {IncNs, IncFrac};
+  endfunction
+
   function automatic lead_t nominal_time(int unsigned cycles);
-    logic [PhcNsW+PhcFracW-1:0] total;
-    total = (PhcNsW + PhcFracW)'(cycles) * {IncNs, IncFrac};
     nominal_time.sec = '0;
-    nominal_time.ns = total[PhcFracW+:PhcNsW];
-    nominal_time.frac = total[PhcFracW-1:0];
+    nominal_time.ns = PhcNsW'(nominal_total(cycles) >> PhcFracW);
+    nominal_time.frac = PhcFracW'(nominal_total(cycles));
     nominal_time.epoch = '0;
+  endfunction
+
+  function automatic logic [HalfFracW-1:0] nominal_frac_low(int unsigned cycles);
+    return HalfFracW'(nominal_total(cycles));
+  endfunction
+
+  function automatic logic [HalfFracW-1:0] nominal_frac_high(int unsigned cycles);
+    return HalfFracW'(nominal_total(cycles) >> HalfFracW);
+  endfunction
+
+  function automatic logic [PhcNsW-1:0] nominal_ns(int unsigned cycles);
+    return PhcNsW'(nominal_total(cycles) >> PhcFracW);
+  endfunction
+
+  // Carry out of the lower (half 0) or upper half of the fraction in the nominal step
+  // from the time of a number of cycles
+  function automatic logic [1:0] nominal_carry(int unsigned cycles, int unsigned half);
+    logic [HalfFracW+1:0] low;
+    logic [HalfFracW+1:0] high;
+    low = (HalfFracW + 2)'(nominal_frac_low(cycles)) + (HalfFracW + 2)'(IncFrac[HalfFracW-1:0]);
+    high = (HalfFracW + 2)'(nominal_frac_high(cycles)) + (HalfFracW + 2)'(IncFrac[PhcFracW-1:HalfFracW]) +
+        (low >> HalfFracW);
+    return 2'(((half == 0) ? low : high) >> HalfFracW);
+  endfunction
+
+  // Carry of the fine nanoseconds in the nominal step from the time of a number of cycles
+  function automatic logic [1:0] nominal_fine_carry(int unsigned cycles);
+    logic [FineSumW-1:0] sum;
+    sum = FineSumW'(FineNsW'(nominal_ns(cycles))) + FineSumW'(IncNs) + FineSumW'(nominal_carry(cycles, 1));
+    return 2'(sum >> FineNsW);
   endfunction
 
   function automatic gi_ts_t to_stamp(lead_t value);
@@ -152,146 +186,203 @@ module gi_phc
     end
   end
 
-  // Lead counter state
-  logic [FineW-1:0] fine;
-  logic [CoarseW-1:0] coarse;
-  logic [SecW-1:0] sec;
-  logic [SecW-1:0] sec_plus_one;
-  logic [EpochW-1:0] epoch;
-  lead_t lead;
-
-  assign lead = '{sec: sec, ns: {coarse, fine[FineW-1-:FineNsW]}, frac: fine[PhcFracW-1:0], epoch: epoch};
-
-  // Step operands, zero without a step
+  // Lead counter. We add the time in six pieces, each a cycle behind the one below
+  // it and fed that piece's carry from a register, so no carry runs further than one
+  // piece in a cycle: the fraction in two halves, the nanoseconds in a fine and a
+  // coarse part, and the seconds in two halves. The inputs are delayed to meet their
+  // piece, and the pieces are delayed again to meet at stage Aligned of the delay line.
   logic step;
-  logic [FineNsW-1:0] step_fine;
-  logic [CoarseW-1:0] step_coarse;
-  logic [SecW-1:0] step_sec;
+  logic [FreqW-1:0] slew_add;
+  logic [FineSumW-1:0] ns_term;
 
   assign step = cmd.step && running;
-  assign step_fine = step ? cmd.step_ns[FineNsW-1:0] : '0;
-  assign step_coarse = step ? cmd.step_ns[PhcNsW-1:FineNsW] : '0;
-  assign step_sec = step ? cmd.step_sec : '0;
+  assign slew_add = slew_now ? slew_word_now : '0;
 
-  // Fine part: increment, frequency word, slew and the step's low ns bits.
-  // The carry out is 0, 1 or 2 units of 256 ns.
-  logic [FineSumW-1:0] freq_term;
-  logic [FineSumW-1:0] slew_term;
-  logic [FineSumW-1:0] step_term;
-  logic [FineSumW-1:0] fine_sum;
-  logic [1:0] fine_carry;
+  // Nanoseconds of the increment. Negative words borrow from them.
+  assign ns_term = FineSumW'(IncNs) + (step ? FineSumW'(cmd.step_ns[FineNsW-1:0]) : '0)
+                 - FineSumW'(cfg.freq_word[FreqW-1]) - FineSumW'(slew_add[FreqW-1]);
 
-  assign freq_term  = FineSumW'($signed(cfg.freq_word));
-  assign slew_term  = slew_now ? FineSumW'($signed(slew_word_now)) : '0;
-  assign step_term  = {2'b00, step_fine, {PhcFracW{1'b0}}};
-  assign fine_sum   = FineSumW'(fine) + NominalIncrement + freq_term + slew_term + step_term;
-  assign fine_carry = fine_sum[FineSumW-1:FineW];
+  // Inputs delayed to their pieces. The step's coarse part goes in with one and two
+  // wraps already taken off.
+  logic [HalfFracW-1:0] freq_high_q;
+  logic [HalfFracW-1:0] slew_high_q;
+  logic [1:0][FineSumW-1:0] ns_term_q;
+  logic [1:0][CoarseW-1:0] step_coarse_line;
+  logic [2:0][CoarseSumW:0] step_coarse_q;
+  logic [3:0][SecHalfW-1:0] step_sec_low_q;
+  logic [4:0][SecHalfW-1:0] step_sec_high_q;
+  logic [4:0] step_q;
 
-  // Coarse candidates for each fine carry, with the seconds they wrap
-  logic [2:0][CoarseW-1:0] coarse_candidate;
-  logic [2:0][1:0] wrap_candidate;
-
-  for (genvar carry = 0; carry < 3; carry++) begin : g_coarse
-    logic [CoarseSumW-1:0] total;
-
-    assign total = CoarseSumW'(coarse) + CoarseSumW'(step_coarse) + CoarseSumW'(carry);
-
-    always_comb begin
-      if (total >= 2 * CoarseWrap) begin
-        wrap_candidate[carry]   = 2'd2;
-        coarse_candidate[carry] = CoarseW'(total - 2 * CoarseWrap);
-      end else if (total >= CoarseWrap) begin
-        wrap_candidate[carry]   = 2'd1;
-        coarse_candidate[carry] = CoarseW'(total - CoarseWrap);
-      end else begin
-        wrap_candidate[carry]   = 2'd0;
-        coarse_candidate[carry] = CoarseW'(total);
-      end
-    end
-  end
-
-  logic [1:0] wrap;
-  logic [CoarseW-1:0] coarse_next;
-
-  always_comb begin
-    case (fine_carry)
-      2'd0: begin
-        wrap = wrap_candidate[0];
-        coarse_next = coarse_candidate[0];
-      end
-      2'd1: begin
-        wrap = wrap_candidate[1];
-        coarse_next = coarse_candidate[1];
-      end
-      default: begin
-        wrap = wrap_candidate[2];
-        coarse_next = coarse_candidate[2];
-      end
-    endcase
-  end
-
-  // Seconds candidates sec + step_sec + 0..3, in two halves. The lower half
-  // can carry 0, 1 or 2. Without a step candidate 1 is the precomputed
-  // sec + 1 for the following cycle.
-  logic [3:0][SecW-1:0] sec_candidate;
-  logic [2:0][SecHalfW-1:0] sec_high_sum;
-
-  for (genvar carry = 0; carry < 3; carry++) begin : g_sec_high
-    assign sec_high_sum[carry] = sec[SecW-1:SecHalfW] + step_sec[SecW-1:SecHalfW] + SecHalfW'(carry);
-  end
-
-  for (genvar extra = 0; extra < 4; extra++) begin : g_sec
-    logic [SecHalfW+1:0] low_sum;
-    logic [SecHalfW-1:0] high;
-
-    assign low_sum = (SecHalfW + 2)'(sec[SecHalfW-1:0]) + (SecHalfW + 2)'(step_sec[SecHalfW-1:0])
-                   + (SecHalfW + 2)'(extra);
-
-    always_comb begin
-      case (low_sum[SecHalfW+1:SecHalfW])
-        2'd0: high = sec_high_sum[0];
-        2'd1: high = sec_high_sum[1];
-        default: high = sec_high_sum[2];
-      endcase
-    end
-
-    assign sec_candidate[extra] = {high, low_sum[SecHalfW-1:0]};
-  end
-
-  // Lead update. The seconds take the precomputed sec + 1 on a wrap and
-  // recompute it one cycle later; two wraps are always far apart. A step
-  // loads both from the candidates instead, so a wrap right after it is safe.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      {sec, coarse, fine} <= {nominal_time(LeadDepth).sec, nominal_time(LeadDepth).ns, nominal_time(LeadDepth).frac};
-      sec_plus_one <= SecW'(1);
+      freq_high_q <= '0;
+      slew_high_q <= '0;
+      ns_term_q <= {2{FineSumW'(IncNs)}};
+      step_coarse_line <= '0;
+      step_coarse_q <= {-TwoWraps, -OneWrap, (CoarseSumW + 1)'(0)};
+      step_sec_low_q <= '0;
+      step_sec_high_q <= '0;
+      step_q <= '0;
+    end else if (running) begin
+      freq_high_q <= cfg.freq_word[PhcFracW-1:HalfFracW];
+      slew_high_q <= slew_add[PhcFracW-1:HalfFracW];
+      ns_term_q <= {ns_term_q[0], ns_term};
+      step_coarse_line <= {step_coarse_line[0], step ? cmd.step_ns[PhcNsW-1:FineNsW] : '0};
+      step_coarse_q[0] <= {2'b00, step_coarse_line[1]};
+      step_coarse_q[1] <= {2'b00, step_coarse_line[1]} - OneWrap;
+      step_coarse_q[2] <= {2'b00, step_coarse_line[1]} - TwoWraps;
+      step_sec_low_q <= {step_sec_low_q[2:0], step ? cmd.step_sec[SecHalfW-1:0] : '0};
+      step_sec_high_q <= {step_sec_high_q[3:0], step ? cmd.step_sec[SecW-1:SecHalfW] : '0};
+      step_q <= {step_q[3:0], step};
+    end
+  end
+
+  // Pieces 0 and 1, the halves of the fraction
+  logic [HalfFracW-1:0] frac_low;
+  logic [HalfFracW+1:0] frac_low_sum;
+  logic [1:0] frac_low_carry_q;
+  logic [HalfFracW-1:0] frac_high;
+  logic [HalfFracW+1:0] frac_high_sum;
+  logic [1:0] frac_high_carry_q;
+
+  assign frac_low_sum = (HalfFracW + 2)'(frac_low) + (HalfFracW + 2)'(IncFrac[HalfFracW-1:0])
+                      + (HalfFracW + 2)'(cfg.freq_word[HalfFracW-1:0]) + (HalfFracW + 2)'(slew_add[HalfFracW-1:0]);
+  assign frac_high_sum = (HalfFracW + 2)'(frac_high) + (HalfFracW + 2)'(IncFrac[PhcFracW-1:HalfFracW])
+                       + (HalfFracW + 2)'(freq_high_q) + (HalfFracW + 2)'(slew_high_q)
+                       + (HalfFracW + 2)'(frac_low_carry_q);
+
+  // Piece 2, the fine nanoseconds. They carry 0, 1 or 2 units of 256 ns.
+  logic [FineNsW-1:0] fine;
+  logic [FineSumW-1:0] fine_sum;
+  logic [1:0] fine_carry_q;
+
+  assign fine_sum = FineSumW'(fine) + ns_term_q[1] + FineSumW'(frac_high_carry_q);
+
+  // Piece 3, the coarse nanoseconds. Each wrap count has its own add, and the sign
+  // of the result picks the one in range.
+  logic [CoarseW-1:0] coarse;
+  logic [2:0][CoarseSumW:0] coarse_total;
+  logic [1:0] wrap;
+  logic [CoarseW-1:0] coarse_next;
+  logic [1:0] wrap_q;
+
+  for (genvar wraps = 0; wraps < 3; wraps++) begin : g_coarse
+    assign coarse_total[wraps] = {2'b00, coarse} + step_coarse_q[wraps] + (CoarseSumW + 1)'(fine_carry_q);
+  end
+
+  always_comb begin
+    if (!coarse_total[2][CoarseSumW]) begin
+      wrap = 2'd2;
+      coarse_next = coarse_total[2][CoarseW-1:0];
+    end else if (!coarse_total[1][CoarseSumW]) begin
+      wrap = 2'd1;
+      coarse_next = coarse_total[1][CoarseW-1:0];
+    end else begin
+      wrap = 2'd0;
+      coarse_next = coarse_total[0][CoarseW-1:0];
+    end
+  end
+
+  // Pieces 4 and 5, the halves of the seconds, and the step epoch
+  logic [SecHalfW-1:0] sec_low;
+  logic [SecHalfW+1:0] sec_low_sum;
+  logic [1:0] sec_low_carry_q;
+  logic [SecHalfW-1:0] sec_high;
+  logic [EpochW-1:0] epoch;
+
+  assign sec_low_sum = (SecHalfW + 2)'(sec_low) + (SecHalfW + 2)'(step_sec_low_q[3]) + (SecHalfW + 2)'(wrap_q);
+
+  // Lead update. Each piece starts from its part of the nominal time of its own lag,
+  // and each carry register from the carry of the nominal step before it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frac_low <= nominal_frac_low(LeadDepth);
+      frac_low_carry_q <= nominal_carry(LeadDepth - 1, 0);
+      frac_high <= nominal_frac_high(LeadDepth - 1);
+      frac_high_carry_q <= nominal_carry(LeadDepth - 2, 1);
+      fine <= FineNsW'(nominal_ns(LeadDepth - 2));
+      fine_carry_q <= nominal_fine_carry(LeadDepth - 3);
+      coarse <= CoarseW'(nominal_ns(LeadDepth - 3) >> FineNsW);
+      wrap_q <= '0;
+      sec_low <= '0;
+      sec_low_carry_q <= '0;
+      sec_high <= '0;
       epoch <= '0;
     end else if (running) begin
-      fine   <= fine_sum[FineW-1:0];
+      frac_low <= frac_low_sum[HalfFracW-1:0];
+      frac_low_carry_q <= frac_low_sum[HalfFracW+1:HalfFracW];
+      frac_high <= frac_high_sum[HalfFracW-1:0];
+      frac_high_carry_q <= frac_high_sum[HalfFracW+1:HalfFracW];
+      fine <= fine_sum[FineNsW-1:0];
+      fine_carry_q <= fine_sum[FineSumW-1:FineNsW];
       coarse <= coarse_next;
-      if (step) begin
-        sec <= sec_candidate[wrap];
-        sec_plus_one <= sec_candidate[wrap+2'd1];
+      wrap_q <= wrap;
+      sec_low <= sec_low_sum[SecHalfW-1:0];
+      sec_low_carry_q <= sec_low_sum[SecHalfW+1:SecHalfW];
+      sec_high <= sec_high + step_sec_high_q[4] + SecHalfW'(sec_low_carry_q);
+      if (step_q[4]) begin
         epoch <= epoch + EpochW'(1);
-      end else begin
-        if (wrap != 2'd0) begin
-          sec <= sec_plus_one;
-        end
-        sec_plus_one <= sec_candidate[1];
       end
     end
   end
 
+  // Pieces delayed to meet
+  logic [4:0][HalfFracW-1:0] frac_low_line;
+  logic [3:0][HalfFracW-1:0] frac_high_line;
+  logic [2:0][FineNsW-1:0] fine_line;
+  logic [1:0][CoarseW-1:0] coarse_line;
+  logic [SecHalfW-1:0] sec_low_line;
+  lead_t aligned;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int delay = 0; delay < 5; delay++) begin
+        frac_low_line[delay] <= nominal_frac_low(LeadDepth - 1 - delay);
+      end
+      for (int delay = 0; delay < 4; delay++) begin
+        frac_high_line[delay] <= nominal_frac_high(LeadDepth - 2 - delay);
+      end
+      for (int delay = 0; delay < 3; delay++) begin
+        fine_line[delay] <= FineNsW'(nominal_ns(LeadDepth - 3 - delay));
+      end
+      for (int delay = 0; delay < 2; delay++) begin
+        coarse_line[delay] <= CoarseW'(nominal_ns(LeadDepth - 4 - delay) >> FineNsW);
+      end
+      sec_low_line <= '0;
+    end else if (running) begin
+      frac_low_line <= {frac_low_line[3:0], frac_low};
+      frac_high_line <= {frac_high_line[2:0], frac_high};
+      fine_line <= {fine_line[1:0], fine};
+      coarse_line <= {coarse_line[0], coarse};
+      sec_low_line <= sec_low;
+    end
+  end
+
+  assign aligned = '{
+          sec: {sec_high, sec_low_line},
+          ns: {coarse_line[1], fine_line[2]},
+          frac: {frac_high_line[3], frac_low_line[4]},
+          epoch: epoch
+      };
+
   // Delay line to the published time
-  lead_t [LeadDepth-1:0] lead_line;
+  lead_t [LeadDepth-1:Aligned+1] lead_line;
   lead_t published;
 
-  for (genvar stage = 0; stage < LeadDepth; stage++) begin : g_lead_line
+  for (genvar stage = Aligned + 1; stage < LeadDepth; stage++) begin : g_lead_line
+    lead_t previous;
+
+    if (stage == Aligned + 1) begin : g_first
+      assign previous = aligned;
+    end else begin : g_later
+      assign previous = lead_line[stage-1];
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         lead_line[stage] <= nominal_time(LeadDepth - 1 - stage);
       end else if (running) begin
-        lead_line[stage] <= (stage == 0) ? lead : lead_line[stage-1];
+        lead_line[stage] <= previous;
       end
     end
   end
@@ -414,7 +505,7 @@ module gi_phc
     frt_previous         <= frt_count[FrtPublished];
     cycle_previous       <= cycle_count;
     epoch_previous       <= epoch;
-    step_previous        <= step;
+    step_previous        <= step_q[4];
     running_previous     <= running;
   end
 
@@ -437,10 +528,10 @@ module gi_phc
   end
 
   a_ns_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(published.ns) < NsPerSecond && 32'(lead.ns) < NsPerSecond);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(published.ns) < NsPerSecond && 32'({coarse, fine_line[0]}) < NsPerSecond);
 
   a_carry_range :
-  assert property (@(posedge clk) disable iff (!rst_n) fine_carry != 2'd3 && wrap != 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) fine_carry_q != 2'd3 && wrap != 2'd3);
 
   // The published time never runs backward unless a step changed the epoch
   a_forward_unless_step :

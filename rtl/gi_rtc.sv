@@ -24,8 +24,8 @@ module gi_rtc
   localparam int unsigned RateOffsetW = RrFracW;
   localparam int unsigned SumW = CfW + 2;
   localparam int unsigned TotalW = SumW + RrFracW;
-  localparam int unsigned MidW = 33;
-  localparam int unsigned TopW = SumW - MidW;
+  localparam int unsigned PartW = 22;
+  localparam int unsigned TopW = SumW - 2 * PartW;
   localparam int unsigned RoundBit = RrFracW - 1;
   localparam int unsigned AddendN = 3;
 
@@ -89,7 +89,6 @@ module gi_rtc
   logic [ResidenceW:0] residence_low;
   logic [StampHighW-1:0] eg_high;
   logic [StampHighW-1:0] in_high;
-  logic residence_ok;
   logic rate_ok;
   logic [RateOffsetW-1:0] rate_offset;
   logic kind_one_step;
@@ -103,8 +102,11 @@ module gi_rtc
 
   // R lies in [0, 2^40) exactly when its upper 24 bits are zero, that is when
   // the upper stamp halves differ by the borrow out of the lower subtraction.
-  // Both compares run beside the subtraction and the borrow only selects.
-  assign residence_ok = residence_low[ResidenceW] ? (eg_high == in_high + StampHighW'(1)) : (eg_high == in_high);
+  // Both compares run beside the subtraction, and the borrow selects one of
+  // them in the next stage.
+  logic [1:0] high_equal;
+
+  assign high_equal = {eg_high == in_high + StampHighW'(1), eg_high == in_high};
 
   // rr must lie in [2^39, 3 * 2^39), so its top three bits read 001 or 010,
   // and rr - 1 then fits a signed 40-bit word by flipping bit 40 into the sign.
@@ -116,7 +118,6 @@ module gi_rtc
   assign kind_turnaround = request_q.kind == RtcTurnaround;
 
   assign poison = !request_q.in_stamp_valid
-               || !residence_ok
                || !(kind_one_step || kind_residence || kind_turnaround)
                || (!kind_turnaround && !rate_ok);
 
@@ -125,13 +126,16 @@ module gi_rtc
   logic [RateOffsetW-1:0] rate_offset_q;
   logic [CfW-1:0] cf_q;
   logic [LinkDelayW-1:0] link_delay_q;
+  logic residence_borrow_q;
+  logic [1:0] high_equal_q;
 
-  // A poisoned request runs with zero operands, so its result is cf_in.
   always_ff @(posedge clk) begin
-    residence_q   <= poison ? '0 : residence_low[ResidenceW-1:0];
-    rate_offset_q <= (poison || kind_turnaround) ? '0 : rate_offset;
-    cf_q          <= (kind_residence && !poison) ? '0 : request_q.cf_in;
-    link_delay_q  <= (kind_one_step && !poison) ? request_q.link_delay : '0;
+    residence_borrow_q <= residence_low[ResidenceW];
+    high_equal_q       <= high_equal;
+    residence_q        <= residence_low[ResidenceW-1:0];
+    rate_offset_q      <= kind_turnaround ? '0 : rate_offset;
+    cf_q               <= request_q.cf_in;
+    link_delay_q       <= request_q.link_delay;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -148,7 +152,12 @@ module gi_rtc
     control_q[StageOperands].poison <= poison;
   end
 
-  // Control follows the data
+  // Control follows the data. The poison of stage StageOperands leaves out the
+  // residence range, which joins it on the way to the next stage.
+  logic operands_poison;
+
+  assign operands_poison = control_q[StageOperands].poison || !high_equal_q[residence_borrow_q];
+
   for (genvar stage = StageOperands + 1; stage <= StageTop; stage++) begin : g_control
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -161,7 +170,7 @@ module gi_rtc
     always_ff @(posedge clk) begin
       control_q[stage].port   <= control_q[stage-1].port;
       control_q[stage].kind   <= control_q[stage-1].kind;
-      control_q[stage].poison <= control_q[stage-1].poison;
+      control_q[stage].poison <= (stage == StageOperands + 1) ? operands_poison : control_q[stage-1].poison;
     end
   end
 
@@ -170,67 +179,92 @@ module gi_rtc
   logic [TotalW-1:0] tree_sum;
   logic [TotalW-1:0] tree_carry;
 
-  assign addend[0] = {SumW'($signed(cf_q)), RrFracW'(0)};
-  assign addend[1] = {SumW'(residence_q), RrFracW'(0)};
-  assign addend[2] = {SumW'(link_delay_q), RrFracW'(0)};
+  // A poisoned request runs with zero operands, so its result is cf_in. The operands
+  // are dropped here, a stage after the poison is known, to keep the poison off the
+  // paths into the multiplier.
+  logic operands_residence;
+  logic operands_one_step;
+
+  assign operands_residence = control_q[StageOperands].kind == RtcResidence;
+  assign operands_one_step = control_q[StageOperands].kind == RtcOneStep;
+
+  assign addend[0] = (operands_residence && !operands_poison) ? '0 : {SumW'($signed(cf_q)), RrFracW'(0)};
+  assign addend[1] = operands_poison ? '0 : {SumW'(residence_q), RrFracW'(0)};
+  assign addend[2] = (operands_one_step && !operands_poison) ? {SumW'(link_delay_q), RrFracW'(0)} : '0;
 
   gi_rtc_mul #(
     .MultiplicandW(ResidenceW),
     .MultiplierW  (RateOffsetW),
-    .ChunkW       (14),
+    .ChunkW       (10),
     .AddendN      (AddendN),
     .SumW         (TotalW)
   ) u_mul (
     .clk         (clk),
     .multiplicand(residence_q),
     .multiplier  (rate_offset_q),
+    .clear       (operands_poison),
     .addend      (addend),
     .sum         (tree_sum),
     .carry       (tree_carry)
   );
 
-  // Stage 5: fraction below 2^-16 ns
+  // Stage 5: fraction below 2^-16 ns and the rounding decision
   logic [RrFracW:0] low;
-  logic [RrFracW-1:0] fraction_q;
+  logic odd;
+  logic round_up;
   logic low_carry_q;
+  logic round_up_q;
   logic [SumW-1:0] sum_high_q;
   logic [SumW-1:0] carry_high_q;
 
   assign low = {1'b0, tree_sum[RrFracW-1:0]} + {1'b0, tree_carry[RrFracW-1:0]};
+  assign odd = tree_sum[RrFracW] ^ tree_carry[RrFracW] ^ low[RrFracW];
+  assign round_up = low[RoundBit] && (|low[RoundBit-1:0] || odd);
 
   always_ff @(posedge clk) begin
-    fraction_q   <= low[RrFracW-1:0];
     low_carry_q  <= low[RrFracW];
+    round_up_q   <= round_up;
     sum_high_q   <= tree_sum[TotalW-1:RrFracW];
     carry_high_q <= tree_carry[TotalW-1:RrFracW];
   end
 
-  // Stage 6: round half to even, lower part of the integer sum
-  logic odd;
-  logic round_up;
-  logic [MidW+1:0] mid;
-  logic [MidW-1:0] mid_q;
-  logic [1:0] mid_carry_q;
-  logic [TopW-1:0] sum_top_q;
-  logic [TopW-1:0] carry_top_q;
+  // Stage 6: the integer sum in three parts, the upper two for a carry of 0 and 1 from
+  // the part below. The carry out of the fraction and the rounding increment go in by
+  // one 3:2 level, so every add has two operands. A part with a carry takes it below
+  // its lowest bit, so that it shares no partial sum with the other.
+  function automatic logic [PartW:0] add_part(input logic [PartW-1:0] a, input logic [PartW-1:0] b,
+                                              input logic carry_in);
+    return (PartW + 1)'(({1'b0, a, carry_in} + {1'b0, b, carry_in}) >> 1);
+  endfunction
 
-  assign odd = sum_high_q[0] ^ carry_high_q[0] ^ low_carry_q;
-  assign round_up = fraction_q[RoundBit] && (|fraction_q[RoundBit-1:0] || odd);
-  assign mid = (MidW + 2)'(sum_high_q[MidW-1:0]) + (MidW + 2)'(carry_high_q[MidW-1:0])
-             + (MidW + 2)'(low_carry_q) + (MidW + 2)'(round_up);
+  logic [SumW-1:0] increment;
+  logic [SumW-1:0] sum_folded;
+  logic [SumW-1:0] carry_folded;
+  logic [PartW:0] low_part_q;
+  logic [1:0][PartW:0] mid_part_q;
+  logic [1:0][TopW-1:0] top_part_q;
+
+  assign increment = SumW'(low_carry_q) + SumW'(round_up_q);
+  assign sum_folded = sum_high_q ^ carry_high_q ^ increment;
+  assign carry_folded = ((sum_high_q & carry_high_q) | (sum_high_q & increment) | (carry_high_q & increment)) << 1;
 
   always_ff @(posedge clk) begin
-    mid_q       <= mid[MidW-1:0];
-    mid_carry_q <= mid[MidW+1:MidW];
-    sum_top_q   <= sum_high_q[SumW-1:MidW];
-    carry_top_q <= carry_high_q[SumW-1:MidW];
+    low_part_q <= add_part(sum_folded[PartW-1:0], carry_folded[PartW-1:0], 1'b0);
+    for (int carry = 0; carry < 2; carry++) begin
+      mid_part_q[carry] <= add_part(sum_folded[2*PartW-1:PartW], carry_folded[2*PartW-1:PartW], 1'(carry));
+      top_part_q[carry] <= TopW'(({sum_folded[SumW-1:2*PartW], 1'(carry)} + {carry_folded[SumW-1:2*PartW], 1'(carry)})
+                                 >> 1);
+    end
   end
 
-  // Stage 7: upper part of the integer sum
+  // Stage 7: the upper parts picked by the carries
+  logic [ PartW:0] mid_part;
   logic [SumW-1:0] total_q;
 
+  assign mid_part = mid_part_q[low_part_q[PartW]];
+
   always_ff @(posedge clk) begin
-    total_q <= {sum_top_q + carry_top_q + TopW'(mid_carry_q), mid_q};
+    total_q <= {top_part_q[mid_part[PartW]], mid_part[PartW-1:0], low_part_q[PartW-1:0]};
   end
 
   // Stage 8: saturation

@@ -2,18 +2,20 @@
 // The unsigned multiplicand and the signed multiplier are cut into ChunkW-bit
 // pieces, the partial products are registered, and a 3:2 compressor tree
 // folds them together with the addends into a sum and a carry vector.
-// Only the multiplier's top piece is signed. Latency is two cycles.
+// Only the multiplier's top piece is signed, and the pieces are small enough for
+// one product to fit a cycle. Latency is two cycles, and clear drops the product.
 
 module gi_rtc_mul #(
   parameter int unsigned MultiplicandW = 40,
   parameter int unsigned MultiplierW = 40,
-  parameter int unsigned ChunkW = 14,
+  parameter int unsigned ChunkW = 10,
   parameter int unsigned AddendN = 3,
   parameter int unsigned SumW = 106
 ) (
   input  logic                             clk,
   input  logic [MultiplicandW-1:0]         multiplicand,
   input  logic [MultiplierW-1:0]           multiplier,
+  input  logic                             clear,
   input  logic [AddendN-1:0][SumW-1:0]     addend,
   output logic [SumW-1:0]                  sum,
   output logic [SumW-1:0]                  carry
@@ -53,8 +55,12 @@ module gi_rtc_mul #(
   logic [MultiplicandChunks*ChunkW-1:0] multiplicand_padded;
   logic [  MultiplierChunks*ChunkW-1:0] multiplier_padded;
 
-  assign multiplicand_padded = (MultiplicandChunks * ChunkW)'(multiplicand);
-  assign multiplier_padded   = (MultiplierChunks * ChunkW)'($signed(multiplier));
+  always_comb begin
+    multiplicand_padded = '0;
+    multiplicand_padded[MultiplicandW-1:0] = multiplicand;
+    multiplier_padded = {(MultiplierChunks * ChunkW) {multiplier[MultiplierW-1]}};
+    multiplier_padded[MultiplierW-1:0] = multiplier;
+  end
 
   // Partial products
   logic [ProductN-1:0][ProductW-1:0] product_q;
@@ -80,8 +86,11 @@ module gi_rtc_mul #(
     end
   end
 
+  logic clear_q;
+
   always_ff @(posedge clk) begin
     addend_q <= addend;
+    clear_q  <= clear;
   end
 
   // Compressor tree
@@ -90,7 +99,7 @@ module gi_rtc_mul #(
   for (genvar i = 0; i < MultiplicandChunks; i++) begin : g_row_i
     for (genvar j = 0; j < MultiplierChunks; j++) begin : g_row_j
       localparam int unsigned Index = i * MultiplierChunks + j;
-      assign row[0][Index] = SumW'($signed(product_q[Index])) << ((i + j) * ChunkW);
+      assign row[0][Index] = clear_q ? '0 : SumW'($signed(product_q[Index])) << ((i + j) * ChunkW);
     end
   end
 

@@ -1,7 +1,9 @@
 // Header walker for lane-0 aligned frames. It finds the EtherType behind up to two VLAN tags,
 // checks an IPv4 header (checksum, fragment fields, protocol) and the UDP destination port,
 // and reports where the PTP header starts. Fields of the IPv4 header are read from a
-// two-beat window, so the walk keeps pace with one beat per cycle.
+// two-beat window, so the walk keeps pace with one beat per cycle. The header checksum is
+// kept in carry-save form modulo 0xFFFF, so no carry runs across a beat, and the words it
+// takes from a beat are chosen when the beat before it is taken.
 
 module gi_hdr_walk
   import gi_pkg::*;
@@ -17,8 +19,8 @@ module gi_hdr_walk
 
   localparam int unsigned IndexW = 5;
   localparam int unsigned OffsetW = 8;
-  localparam int unsigned SumW = 21;
   localparam int unsigned WordsPerBeat = DataW / 16;
+  localparam int unsigned SumRows = 2 + 2 * WordsPerBeat;
   localparam logic [15:0] TpidCustomer = 16'h8100;
   localparam logic [15:0] TpidService = 16'h88A8;
   localparam logic [15:0] EtherTypePtp = 16'h88F7;
@@ -37,7 +39,6 @@ module gi_hdr_walk
   localparam logic [OffsetW-1:0] UdpChecksumByte = 8'd6;
   localparam logic [3:0] IpVersion4 = 4'd4;
   localparam logic [3:0] IpMinIhl = 4'd5;
-  localparam int unsigned SumCarryW = SumW - 16;
 
   // Frame position
   logic first_q;
@@ -57,8 +58,10 @@ module gi_hdr_walk
   logic version_ok_q;
   logic fragment_q;
   logic [7:0] protocol_q;
-  logic [SumW-1:0] sum_q;
+  logic [1:0][15:0] sum_q;
   logic sum_done_q;
+  logic [WordsPerBeat-1:0] word_mask_q;
+  logic [WordsPerBeat-1:0] prev_mask_q;
   logic [OffsetW-1:0] udp_offset_q;
   logic port_seen_q;
   logic [15:0] port_q;
@@ -93,6 +96,34 @@ module gi_hdr_walk
   function automatic logic [15:0] word_of(input logic [DataW-1:0] data, input int unsigned word);
     return {data[16*word+:8], data[16*word+8+:8]};
   endfunction
+
+  // 3:2 compressor modulo 0xFFFF, the carry out of bit 15 wraps around to bit 0
+  function automatic logic [1:0][15:0] compress(input logic [15:0] x, input logic [15:0] y, input logic [15:0] z);
+    logic [15:0] carry;
+    carry = (x & y) | (x & z) | (y & z);
+    return {{carry[14:0], carry[15]}, x ^ y ^ z};
+  endfunction
+
+  // Rows left after a number of 3:2 levels, and the levels down to two rows
+  function automatic int unsigned rows_after(int unsigned levels);
+    int unsigned count;
+    count = SumRows;
+    for (int unsigned level = 0; level < levels; level++) begin
+      count = count - count / 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned tree_levels();
+    int unsigned levels;
+    levels = 0;
+    for (int unsigned count = SumRows; count > 2; count = count - count / 3) begin
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned SumLevels = tree_levels();
 
   assign take = valid;
   assign first_beat = first_q;
@@ -154,15 +185,11 @@ module gi_hdr_walk
   logic port_seen;
   logic [15:0] port_word;
   logic [3:0] ihl;
-  logic [OffsetW-1:0] header_end;
   logic [OffsetW-1:0] udp_offset_next;
-  logic [SumW-1:0] sum_next;
   logic [OffsetW-1:0] beat_offset;
-  logic [OffsetW-1:0] prev_offset;
 
   assign ip_step = !first_beat && eth_done_q && ipv4_q;
   assign beat_offset = {index, 3'b000};
-  assign prev_offset = beat_offset - 8'd8;
 
   always_comb begin
     version_byte = window_byte(payload_offset, index, beat.data, prev_q);
@@ -181,17 +208,72 @@ module gi_hdr_walk
     };
     ihl = version_byte[3:0];
     udp_offset_next = payload_offset + {2'b00, ihl, 2'b00};
+  end
 
-    // Until IHL is known every word of the window lies in the first 20 header bytes.
-    header_end = ip_started_q ? udp_offset_q : payload_offset + IpMinHeaderBytes;
-    sum_next = ip_started_q ? sum_q : '0;
+  // Header words of the next beat, from the state this beat leaves behind. Until IHL is known
+  // every word of the window lies in the first 20 header bytes, and the words of the beat
+  // before count only in the first beat of the header.
+  logic [IndexW-1:0] index_after;
+  logic [1:0] tags_after;
+  logic ip_started_after;
+  logic [OffsetW-1:0] udp_offset_after;
+  logic [OffsetW-1:0] payload_after;
+  logic [OffsetW-1:0] header_end_after;
+  logic [OffsetW-1:0] beat_offset_after;
+  logic [WordsPerBeat-1:0] word_mask_next;
+  logic [WordsPerBeat-1:0] prev_mask_next;
+
+  always_comb begin
+    index_after = (index == '1) ? index : index + 1'b1;
+    tags_after = first_beat ? '0 : (eth_step ? tags_next : tags_q);
+    ip_started_after = !first_beat && (ip_step || ip_started_q);
+    udp_offset_after = udp_offset_q;
+    if (first_beat) begin
+      udp_offset_after = '0;
+    end else if (ip_step && !ip_started_q) begin
+      udp_offset_after = udp_offset_next;
+    end
+    payload_after = MacHeaderBytes + {4'd0, tags_after, 2'b00};
+    header_end_after = ip_started_after ? udp_offset_after : payload_after + IpMinHeaderBytes;
+    beat_offset_after = {index_after, 3'b000};
     for (int word = 0; word < WordsPerBeat; word++) begin
-      if (beat_offset + OffsetW'(2 * word) >= payload_offset && beat_offset + OffsetW'(2 * word) < header_end) begin
-        sum_next = sum_next + SumW'(word_of(beat.data, word));
-      end
-      if (!ip_started_q && prev_offset + OffsetW'(2 * word) >= payload_offset) begin
-        sum_next = sum_next + SumW'(word_of(prev_q, word));
-      end
+      word_mask_next[word] = beat_offset_after + OffsetW'(2 * word) >= payload_after
+                          && beat_offset_after + OffsetW'(2 * word) < header_end_after;
+      prev_mask_next[word] = !ip_started_after && beat_offset_after - 8'd8 + OffsetW'(2 * word) >= payload_after;
+    end
+  end
+
+  // Checksum of the IPv4 header, the running rows and the words of this beat
+  logic [SumRows-1:0][15:0] sum_in;
+  logic [SumLevels:0][SumRows-1:0][15:0] sum_row;
+
+  always_comb begin
+    sum_in[0] = ip_started_q ? sum_q[0] : '0;
+    sum_in[1] = ip_started_q ? sum_q[1] : '0;
+    for (int word = 0; word < WordsPerBeat; word++) begin
+      sum_in[2+word] = word_mask_q[word] ? word_of(beat.data, word) : '0;
+      sum_in[2+WordsPerBeat+word] = prev_mask_q[word] ? word_of(prev_q, word) : '0;
+    end
+  end
+
+  assign sum_row[0] = sum_in;
+
+  for (genvar level = 0; level < SumLevels; level++) begin : g_sum_level
+    localparam int unsigned Count = rows_after(level);
+    localparam int unsigned Groups = Count / 3;
+
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      assign sum_row[level+1][2*group+:2] = compress(
+          sum_row[level][3*group], sum_row[level][3*group+1], sum_row[level][3*group+2]
+      );
+    end
+
+    for (genvar rest = 3 * Groups; rest < Count; rest++) begin : g_pass
+      assign sum_row[level+1][rest-Groups] = sum_row[level][rest];
+    end
+
+    for (genvar spare = Count - Groups; spare < SumRows; spare++) begin : g_spare
+      assign sum_row[level+1][spare] = '0;
     end
   end
 
@@ -213,6 +295,8 @@ module gi_hdr_walk
       protocol_q <= '0;
       sum_q <= '0;
       sum_done_q <= 1'b0;
+      word_mask_q <= '0;
+      prev_mask_q <= '0;
       udp_offset_q <= '0;
       port_seen_q <= 1'b0;
       port_q <= '0;
@@ -221,8 +305,10 @@ module gi_hdr_walk
     end else if (take) begin
       first_q <= beat.last;
       ended_q <= beat.last;
-      index_q <= (index == '1) ? index : index + 1'b1;
-      prev_q  <= beat.data;
+      index_q <= index_after;
+      prev_q <= beat.data;
+      word_mask_q <= word_mask_next;
+      prev_mask_q <= prev_mask_next;
       if (first_beat) begin
         bytes_q <= beat_bytes;
       end else if (bytes_q > 8'(255 - KeepW)) begin
@@ -260,7 +346,7 @@ module gi_hdr_walk
 
         if (ip_step) begin
           ip_started_q <= 1'b1;
-          sum_q <= sum_next;
+          sum_q <= sum_row[SumLevels][1:0];
           if (!ip_started_q) begin
             version_ok_q <= (version_byte[7:4] == IpVersion4) && (ihl >= IpMinIhl);
             udp_offset_q <= udp_offset_next;
@@ -295,9 +381,9 @@ module gi_hdr_walk
   logic present;
   logic settled;
 
-  // A correct header sums to 0xFFFF in ones' complement, so the raw sum is a nonzero multiple
-  // of 0xFFFF. With the carries in sum_q[20:16] that leaves sum_q[15:0] == ~carries.
-  assign sum_ok = (sum_q[15:0] == ~{{(16 - SumCarryW) {1'b0}}, sum_q[SumW-1:16]});
+  // A correct header sums to 0 modulo 0xFFFF, so its two rows add up to 0, 0xFFFF or 0x1FFFE.
+  // A header of zeros would pass too, but it fails the version check first.
+  assign sum_ok = ((sum_q[0] ^ sum_q[1]) == '1) || ((sum_q[0] == sum_q[1]) && ((sum_q[0] == '0) || (sum_q[0] == '1)));
 
   always_comb begin
     reached = 1'b0;

@@ -7,7 +7,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/gi_pkg.sv"
 // assertions disable on that reset and the correction arbiter gates its grants with it, which
 // the linter counts as synchronous uses of the same net.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/gi_rst_sync.sv"
-
-// The upper add of the correction pipeline takes the carry of the stage before below its
-// lowest bit, so that it is the carry in of one add, and the lowest bit of the sum has no reader
-lint_off -rule UNUSEDSIGNAL -file "*rtl/gi_rtc.sv" -match "*'top'[0]*"
