@@ -44,8 +44,8 @@ module gi_pdly_engine
   localparam int unsigned NsDiffW = NsW + 1;
   localparam int unsigned ScaledW = RrW;
   localparam int unsigned TurnW = 51;
-  localparam int unsigned RatioSpanW = 49;
-  localparam int unsigned RatioNumW = RatioSpanW + TsFracW + RrFracW;
+  localparam int unsigned RatioSpanW = 65;
+  localparam int unsigned RatioNumW = RatioSpanW + RrFracW;
   localparam int unsigned SampleW = LinkDelayW + 1;
 
   typedef enum logic [4:0] {
@@ -66,6 +66,8 @@ module gi_pdly_engine
     EngRatioNs,
     EngRatioSecNs,
     EngRatioT3,
+    EngRatioCf,
+    EngRatioCfAnchor,
     EngRatioT4,
     EngRatioDivide,
     EngRatioDone,
@@ -122,6 +124,7 @@ module gi_pdly_engine
   logic anchor_valid_in_q;
   logic [PortIdW-1:0] anchor_responder_in_q;
   logic [BodyTsW-1:0] anchor_t3_in_q;
+  logic [CfW-1:0] anchor_cf_in_q;
   logic [FrtW-1:0] anchor_t4_in_q;
   logic [WindowW-1:0] count_in_q;
   logic [AvgShiftW-1:0] shift_q;
@@ -146,6 +149,7 @@ module gi_pdly_engine
       anchor_valid_in_q     <= read_anchor.valid;
       anchor_responder_in_q <= read_anchor.responder;
       anchor_t3_in_q        <= read_anchor.t3;
+      anchor_cf_in_q        <= read_anchor.cf;
       anchor_t4_in_q        <= read_anchor.t4;
       count_in_q            <= read_anchor.count;
       shift_q               <= port_cfg[grant_port].pdly_avg_shift;
@@ -249,6 +253,15 @@ module gi_pdly_engine
         alu_x = AccW'(t3_ns);
         alu_y = AccW'(anchor_ns);
       end
+      EngRatioCf: begin
+        alu_x   = acc_q << TsFracW;
+        alu_y   = AccW'($signed(job_q.cf_follow_up));
+        alu_sub = 1'b0;
+      end
+      EngRatioCfAnchor: begin
+        alu_x = acc_q;
+        alu_y = AccW'($signed(anchor_cf_in_q));
+      end
       EngRatioT4: begin
         alu_x = AccW'(job_q.t4);
         alu_y = AccW'(anchor_t4_in_q);
@@ -341,22 +354,25 @@ module gi_pdly_engine
   logic div_start;
   logic div_busy;
   logic div_done;
-  logic [RatioNumW-1:0] div_quotient;
+  logic div_overflow;
+  logic [RrW-1:0] div_quotient;
   logic [FrtW-1:0] div_remainder;
 
   assign div_start = (state_q == EngRatioDivide) && !phase_q && sec_ok_q && span_ok_q;
 
   gi_div #(
     .NumW(RatioNumW),
-    .DenW(FrtW)
+    .DenW(FrtW),
+    .QuoW(RrW)
   ) u_div (
     .clk        (clk),
     .rst_n      (rst_n),
     .start      (div_start),
-    .numerator  ({span_q, (TsFracW + RrFracW)'(0)}),
+    .numerator  ({span_q, RrFracW'(0)}),
     .denominator(acc_q[FrtW-1:0]),
     .busy       (div_busy),
     .done       (div_done),
+    .overflow   (div_overflow),
     .quotient   (div_quotient),
     .remainder  (div_remainder)
   );
@@ -378,7 +394,7 @@ module gi_pdly_engine
   assign same_responder = anchor_valid_in_q && (job_q.responder == anchor_responder_in_q);
   assign count_next = {1'b0, count_in_q} + 1'b1;
   assign window_size = (window_q == '0) ? (WindowW + 1)'(1) : {1'b0, window_q};
-  assign ratio_in_range = (div_quotient[RatioNumW-1:RrFracW+1] == '0)
+  assign ratio_in_range = !div_overflow && (div_quotient[RrW-1:RrFracW+1] == '0)
                           && (div_quotient[RrFracW] != div_quotient[RrFracW-1]);
 
   // Updates of the port's measurements, applied below
@@ -460,18 +476,20 @@ module gi_pdly_engine
           step_q <= (step_q == AluLast) ? AluOperands : step_q + 1'b1;
           if (step_q == AluLast) begin
             case (state_q)
-              EngLinkA:    state_q <= EngLinkSec;
-              EngLinkSec:  state_q <= EngLinkNs;
-              EngLinkNs:   state_q <= EngLinkScale;
-              EngLinkTurn: state_q <= EngLinkY1;
-              EngLinkY1:   state_q <= EngLinkY2;
-              EngLinkY2:   state_q <= EngLinkY3;
-              EngLinkY3:   state_q <= EngLinkCheck;
-              EngRatioSec: state_q <= EngRatioNs;
-              EngRatioNs:  state_q <= EngRatioSecNs;
-              EngRatioT3:  state_q <= EngRatioT4;
-              EngRatioT4:  state_q <= EngRatioDivide;
-              default:     state_q <= EngIdle;
+              EngLinkA:         state_q <= EngLinkSec;
+              EngLinkSec:       state_q <= EngLinkNs;
+              EngLinkNs:        state_q <= EngLinkScale;
+              EngLinkTurn:      state_q <= EngLinkY1;
+              EngLinkY1:        state_q <= EngLinkY2;
+              EngLinkY2:        state_q <= EngLinkY3;
+              EngLinkY3:        state_q <= EngLinkCheck;
+              EngRatioSec:      state_q <= EngRatioNs;
+              EngRatioNs:       state_q <= EngRatioSecNs;
+              EngRatioT3:       state_q <= EngRatioCf;
+              EngRatioCf:       state_q <= EngRatioCfAnchor;
+              EngRatioCfAnchor: state_q <= EngRatioT4;
+              EngRatioT4:       state_q <= EngRatioDivide;
+              default:          state_q <= EngIdle;
             endcase
           end
         end
@@ -538,7 +556,7 @@ module gi_pdly_engine
         ratio_ok_q <= 1'b0;
       end else if (div_done) begin
         ratio_ok_q <= ratio_in_range;
-        ratio_q    <= div_quotient[RrW-1:0];
+        ratio_q    <= div_quotient;
       end
     end
 
@@ -587,6 +605,17 @@ module gi_pdly_engine
     endcase
   end
 
+  gi_pdly_anchor_t anchor_value;
+
+  assign anchor_value = '{
+          valid: 1'b1,
+          responder: job_q.responder,
+          t3: job_q.t3,
+          cf: job_q.cf_follow_up,
+          t4: job_q.t4,
+          count: '0
+      };
+
   gi_pdly_meas u_meas (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -603,7 +632,7 @@ module gi_pdly_engine
     .write_nrr   (write_nrr),
     .nrr_value   (ratio_q),
     .write_anchor(write_anchor),
-    .anchor_value('{valid: 1'b1, responder: job_q.responder, t3: job_q.t3, t4: job_q.t4, count: '0}),
+    .anchor_value(anchor_value),
     .write_count (write_count),
     .count_value (count_next[WindowW-1:0]),
     .status      (status)
@@ -650,7 +679,7 @@ module gi_pdly_engine
                     || (mean_value <= mean_in_q && mean_value >= sample_d));
 
   a_split_ns_below_second :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(|split_done) |-> split_result.ns < Billion);
+  assert property (@(posedge clk) disable iff (!rst_n) |split_done |-> split_result.ns < Billion);
 
   a_job_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) state_q != EngIdle |-> ##[1:400] state_q == EngIdle);

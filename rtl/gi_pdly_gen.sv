@@ -253,11 +253,32 @@ module gi_pdly_gen
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy);
 
+  // Previous values in flops, because the simulator's sampled values go wrong inside generate blocks
+  logic busy_q;
+  logic stalled_q;
+  gi_pdly_frame_t frame_q;
+  beat_t beat_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q    <= 1'b0;
+      stalled_q <= 1'b0;
+    end else begin
+      busy_q    <= busy;
+      stalled_q <= gen_valid && !gen_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    frame_q <= frame;
+    beat_q  <= gen_beat;
+  end
+
   a_frame_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) busy && !$rose(busy) |-> $stable(frame));
+  assert property (@(posedge clk) disable iff (!rst_n) busy && busy_q |-> frame == frame_q);
 
   a_valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) gen_valid && !gen_ready |=> gen_valid && $stable(gen_beat));
+  assert property (@(posedge clk) disable iff (!rst_n) stalled_q |-> gen_valid && gen_beat == beat_q);
 
   a_valid_only_busy :
   assert property (@(posedge clk) disable iff (!rst_n) gen_valid |-> busy);

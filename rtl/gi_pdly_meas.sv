@@ -42,6 +42,7 @@ module gi_pdly_meas
   logic [NumPorts-1:0][WindowW-1:0] count_q;
   logic [NumPorts-1:0][PortIdW-1:0] anchor_responder_q;
   logic [NumPorts-1:0][BodyTsW-1:0] anchor_t3_q;
+  logic [NumPorts-1:0][CfW-1:0] anchor_cf_q;
   logic [NumPorts-1:0][FrtW-1:0] anchor_t4_q;
 
   assign read_mean = mean_q[read_port];
@@ -51,6 +52,7 @@ module gi_pdly_meas
           valid: anchor_valid_q[read_port],
           responder: anchor_responder_q[read_port],
           t3: anchor_t3_q[read_port],
+          cf: anchor_cf_q[read_port],
           t4: anchor_t4_q[read_port],
           count: count_q[read_port]
       };
@@ -106,6 +108,7 @@ module gi_pdly_meas
       if (write_anchor && write_port == PortW'(port)) begin
         anchor_responder_q[port] <= anchor_value.responder;
         anchor_t3_q[port]        <= anchor_value.t3;
+        anchor_cf_q[port]        <= anchor_value.cf;
         anchor_t4_q[port]        <= anchor_value.t4;
       end
     end

@@ -64,11 +64,13 @@ package gi_pdly_pkg;
     logic [PortIdW-1:0] responder;
   } gi_pdly_sample_t;
 
-  // First exchange of a neighborRateRatio window
+  // First exchange of a neighborRateRatio window. The responder's time is t3 plus cf, the
+  // correctionField of its Pdelay_Resp_Follow_Up.
   typedef struct packed {
     logic valid;
     logic [PortIdW-1:0] responder;
     logic [BodyTsW-1:0] t3;
+    logic [CfW-1:0] cf;
     logic [FrtW-1:0] t4;
     logic [WindowW-1:0] count;
   } gi_pdly_anchor_t;

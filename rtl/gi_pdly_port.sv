@@ -222,6 +222,8 @@ module gi_pdly_port
   assign report_response = report_valid && (frame_kind_q == FrameResponse);
   assign timeout = active && (exch_q != ExchClosed) && (wait_q >= cfg.pdly_timeout) && !complete && !response_two_step;
 
+  // An exchange opens when its request has left, and the next request to leave closes it. The wait
+  // counts cycles from the launch, which was the cycle before the report.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       exch_q         <= ExchClosed;
@@ -235,14 +237,16 @@ module gi_pdly_port
         wait_q <= wait_q + 1'b1;
       end
 
-      if (!active || restart || start_request || complete || timeout) begin
+      if (!active || restart) begin
         exch_q <= ExchClosed;
-      end else if (response_two_step) begin
-        exch_q <= ExchWaitFollowUp;
       end else if (report_request && report.sent) begin
         exch_q     <= ExchWaitResp;
         open_seq_q <= request_seq_q;
-        wait_q     <= 1;
+        wait_q     <= 2;
+      end else if (complete || timeout) begin
+        exch_q <= ExchClosed;
+      end else if (response_two_step) begin
+        exch_q <= ExchWaitFollowUp;
       end
 
       if (start_request) begin
@@ -258,7 +262,7 @@ module gi_pdly_port
   end
 
   always_ff @(posedge clk) begin
-    if (report_request) begin
+    if (report_request && report.sent) begin
       t1_q <= report.stamp;
     end
     if (response_two_step) begin
@@ -551,11 +555,21 @@ module gi_pdly_port
       {request_push, response_one_step, response_two_step, follow_up_match, intake_discard}
   ));
 
-  // The Follow_Up correction is formed in two steps inside the split wait
+  // The Follow_Up correction is formed in two steps inside the split wait. The history is kept in
+  // flops because the simulator's sampled values go wrong inside generate blocks.
+  logic [1:0] split_t3_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_t3_history <= '0;
+    end else begin
+      split_t3_history <= {split_t3_history[0], resp_state_q == RespSplitT3};
+    end
+  end
+
   a_follow_up_cf_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) resp_state_q == RespSplitT3 && split_done |-> $past(
-      resp_state_q == RespSplitT3, 2
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   resp_state_q == RespSplitT3 && split_done |-> split_t3_history[1]);
 
   a_response_needs_head :
   assert property (@(posedge clk) disable iff (!rst_n) resp_state_q != RespIdle |-> !request_empty);

@@ -52,6 +52,11 @@ module gi_servo
   localparam logic [ServoOffsetW-1:0] OffsetMax = {1'b0, {(ServoOffsetW - 1) {1'b1}}};
   localparam logic [ServoOffsetW-1:0] OffsetMin = {1'b1, {(ServoOffsetW - 1) {1'b0}}};
 
+  // A step the servo commands reaches the published epoch this many cycles after its pulse,
+  // exactly as a step written in that cycle would
+  localparam int unsigned StepLatency = 2 + TxReadyLatency;
+  localparam int unsigned StepTimerW = $clog2(StepLatency + 1);
+
   // Pairs of every domain
   logic [NumDomains-1:0] pair_valid;
   gi_servo_pair_t [NumDomains-1:0] pair;
@@ -143,6 +148,7 @@ module gi_servo
   logic [DivDenW-1:0] div_denominator;
   logic div_busy;
   logic div_done;
+  logic div_overflow;
   logic [DivNumW-1:0] quotient;
   logic [DivDenW-1:0] remainder;
 
@@ -157,6 +163,7 @@ module gi_servo
     .denominator(div_denominator),
     .busy       (div_busy),
     .done       (div_done),
+    .overflow   (div_overflow),
     .quotient   (quotient),
     .remainder  (remainder)
   );
@@ -182,9 +189,8 @@ module gi_servo
   logic window_full;
   logic rate_in_range;
 
-  assign window_length = (cfg.domain[job_domain].rr_window == '0) ? CountW'(1)
-                                                                   : CountW'(cfg.domain[job_domain].rr_window);
-  assign window_full = (CountW'(window_count[job_domain]) + CountW'(1) >= window_length);
+  assign window_length = (job.window == '0) ? CountW'(1) : CountW'(job.window);
+  assign window_full   = (CountW'(window_count[job_domain]) + CountW'(1) >= window_length);
   assign rate_in_range = (quotient[DivNumW-1:RrFracW+1] == '0) && (quotient[RrFracW] != quotient[RrFracW-1]);
 
   // Loop state
@@ -193,7 +199,10 @@ module gi_servo
   logic accepted;
   logic [RunW-1:0] reject_run;
   logic step_wait;
-  logic [EpochW-1:0] step_epoch;
+  logic [StepTimerW-1:0] step_timer;
+  logic [EpochW-1:0] epoch_q;
+  logic epoch_changed;
+  logic restart_seen;
   logic servo_job;
   logic stale;
   logic step_check;
@@ -203,6 +212,8 @@ module gi_servo
 
   assign servo_job = cfg.servo.enable && (job_domain == cfg.servo.domain);
   assign stale = (job.local_stamp.epoch != epoch) || step_wait;
+  assign step_wait = (step_timer != '0);
+  assign epoch_changed = (epoch != epoch_q);
   assign step_check = (cfg.servo.step_threshold != '0);
   assign outlier_check = (cfg.servo.outlier_threshold != '0) && accepted && (reject_run < cfg.servo.outlier_run);
   assign compare_outlier = (state == StOutlierAbove) || (state == StOutlierBelow);
@@ -470,8 +481,9 @@ module gi_servo
       error_prev    <= '0;
       accepted      <= 1'b0;
       reject_run    <= '0;
-      step_wait     <= 1'b0;
-      step_epoch    <= '0;
+      step_timer    <= '0;
+      epoch_q       <= '0;
+      restart_seen  <= 1'b0;
       status.offset <= '0;
       step          <= '0;
       cnt           <= '0;
@@ -508,7 +520,9 @@ module gi_servo
         status.offset <= saturate(mac_result);
       end
 
-      // Step rule
+      // Step rule. Pairs are held off for the fixed time the step takes to reach the published
+      // epoch, not until the epoch changes, because a written step may land first or take the
+      // servo's place.
       if (step_issue) begin
         step.valid <= 1'b1;
         step.sec   <= step_negative ? ~quotient[SecW-1:0] : quotient[SecW-1:0];
@@ -517,10 +531,9 @@ module gi_servo
         accepted   <= 1'b0;
         error_prev <= '0;
         reject_run <= '0;
-        step_wait  <= 1'b1;
-        step_epoch <= epoch;
-      end else if (step_wait && epoch != step_epoch) begin
-        step_wait <= 1'b0;
+        step_timer <= StepTimerW'(StepLatency);
+      end else if (step_wait) begin
+        step_timer <= step_timer - StepTimerW'(1);
       end
 
       // Outlier rule
@@ -529,14 +542,28 @@ module gi_servo
         cnt.outlier <= 1'b1;
       end
 
-      // Accepted sample
+      // Accepted sample. One that was under way when the epoch changed still moves y, and the
+      // loop then starts afresh as if the change had come just after it.
       if (state == StClamp) begin
         freq        <= freq_next;
-        error_prev  <= error;
-        accepted    <= 1'b1;
+        error_prev  <= restart_seen ? '0 : error;
+        accepted    <= !restart_seen;
         reject_run  <= '0;
         cnt.sample  <= 1'b1;
         cnt.clamped <= loop_high || loop_low;
+      end
+
+      // Any change of the step epoch starts the loop again, whoever stepped the clock
+      epoch_q <= epoch;
+      if (epoch_changed) begin
+        error_prev <= '0;
+        accepted   <= 1'b0;
+        reject_run <= '0;
+      end
+      if (|grant) begin
+        restart_seen <= 1'b0;
+      end else if (epoch_changed) begin
+        restart_seen <= 1'b1;
       end
 
       // A disabled servo holds its loop at the start
@@ -554,13 +581,29 @@ module gi_servo
   // Configuration and divider bits the servo has no use for
   logic unused_signals;
 
-  assign unused_signals = ^{cfg.phc, cfg.trk, cfg.node, remainder[DivDenW-1:PhcNsW]};
+  assign unused_signals = ^{cfg.phc, cfg.trk, cfg.node, remainder[DivDenW-1:PhcNsW], div_overflow};
 
   assign status.rr = rr;
   assign status.rr_valid = rr_valid;
   assign status.freq_word = freq;
 
 `ifndef SYNTHESIS
+  logic clamp_check_q;
+  logic [FreqW-1:0] limit_q;
+  logic idle_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clamp_check_q <= 1'b0;
+      limit_q       <= '0;
+      idle_q        <= 1'b1;
+    end else begin
+      clamp_check_q <= (state == StClamp) && cfg.servo.enable;
+      limit_q       <= limit;
+      idle_q        <= (state == StIdle);
+    end
+  end
+
   a_pop_idle :
   assert property (@(posedge clk) disable iff (!rst_n) |pair_pop |-> state == StIdle);
 
@@ -582,16 +625,16 @@ module gi_servo
   a_freq_disabled :
   assert property (@(posedge clk) disable iff (!rst_n) !cfg.servo.enable |=> freq == '0);
 
+  logic freq_in_limit;
+
+  assign freq_in_limit = ($signed(freq) <= $signed(limit_q)) && ($signed(freq) >= -$signed(limit_q));
+
   a_freq_clamped :
-  assert property (@(posedge clk) disable iff (!rst_n) state == StClamp && cfg.servo.enable |=> $signed(
-      freq
-  ) <= $signed(
-      $past(limit)
-  ) && $signed(
-      freq
-  ) >= -$signed(
-      $past(limit)
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) clamp_check_q |-> freq_in_limit);
+
+  // The servo's own step lands on the published epoch when its wait ends
+  a_step_lands :
+  assert property (@(posedge clk) disable iff (!rst_n) step_timer == StepTimerW'(1) |=> epoch_changed);
 
   for (genvar domain = 0; domain < NumDomains; domain++) begin : g_rr_check
     a_rr_range :
@@ -604,7 +647,7 @@ module gi_servo
   localparam int unsigned PairCycleLimit = 2 * (DivNumW + 2) + 8 * 24;
 
   a_pair_finishes :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(state == StIdle) |-> ##[1:PairCycleLimit] state == StIdle);
+  assert property (@(posedge clk) disable iff (!rst_n) idle_q && state != StIdle |-> ##[1:PairCycleLimit] state == StIdle);
 `endif
 
 endmodule

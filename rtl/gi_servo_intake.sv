@@ -175,6 +175,7 @@ module gi_servo_intake
     formed_pair.stamp        = record.sync ? record.stamp : held.stamp;
     formed_pair.local_stamp  = record.sync ? record.local_stamp : held.local_stamp;
     formed_pair.restart      = !last_valid || (record.src_port_id != last_port_id);
+    formed_pair.window       = entry_q.rr_window;
   end
 
   logic empty;

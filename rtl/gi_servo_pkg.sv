@@ -40,6 +40,7 @@ package gi_servo_pkg;
     logic [FrtW-1:0] stamp;
     gi_ts_t local_stamp;
     logic restart;
+    logic [WindowW-1:0] window;
   } gi_servo_pair_t;
 
   // Every value a term can read

@@ -1,8 +1,12 @@
-// Unsigned restoring divider, one quotient bit per cycle, done NumW + 1 cycles after start
+// Unsigned restoring divider, one quotient bit per cycle. With QuoW below NumW only the low QuoW
+// quotient bits are formed: the numerator bits above them must lie below the denominator, which a
+// first cycle checks, and otherwise overflow is flagged. Done QuoW + 1 cycles after start for a
+// full quotient, QuoW + 2 for a narrow one.
 
 module gi_div #(
   parameter int unsigned NumW = 64,
-  parameter int unsigned DenW = 64
+  parameter int unsigned DenW = 64,
+  parameter int unsigned QuoW = NumW
 ) (
   input  logic            clk,
   input  logic            rst_n,
@@ -11,11 +15,18 @@ module gi_div #(
   input  logic [DenW-1:0] denominator,
   output logic            busy,
   output logic            done,
-  output logic [NumW-1:0] quotient,
+  output logic            overflow,
+  output logic [QuoW-1:0] quotient,
   output logic [DenW-1:0] remainder
 );
 
-  localparam int unsigned CountW = $clog2(NumW + 1);
+  localparam int unsigned CountW = $clog2(QuoW + 1);
+  localparam bit Narrow = (QuoW < NumW);
+  localparam int unsigned TopW = Narrow ? NumW - QuoW : 1;
+
+  if (QuoW > NumW || TopW > DenW) begin : g_width_check
+    $error("gi_div needs QuoW <= NumW and the numerator bits above the quotient no wider than DenW");
+  end
 
   localparam int unsigned ChunkW = 16;
   localparam int unsigned Chunks = (DenW + ChunkW) / ChunkW;
@@ -23,6 +34,7 @@ module gi_div #(
 
   logic [   DenW-1:0] divisor;
   logic [ CountW-1:0] bits_left;
+  logic               checking;
   logic [PaddedW-1:0] shifted;
   logic [PaddedW-1:0] subtrahend;
   logic [PaddedW-1:0] difference;
@@ -31,8 +43,9 @@ module gi_div #(
   logic               fits;
 
   // The partial remainder stays below the divisor, so DenW + 1 bits hold the shifted value.
-  // A zero divisor always fits and leaves an all-ones quotient.
-  assign shifted    = PaddedW'({remainder, quotient[NumW-1]});
+  // A zero divisor always fits and leaves an all-ones quotient, or overflow for a narrow one.
+  // The check cycle compares the numerator's upper bits, unshifted, with the divisor.
+  assign shifted    = checking ? PaddedW'(remainder) : PaddedW'({remainder, quotient[QuoW-1]});
   assign subtrahend = PaddedW'(divisor);
 
   // Each chunk is subtracted for both incoming borrows and the borrow ripples through the
@@ -65,10 +78,19 @@ module gi_div #(
     if (!rst_n) begin
       busy      <= 1'b0;
       done      <= 1'b0;
+      overflow  <= 1'b0;
+      checking  <= 1'b0;
       bits_left <= '0;
     end else begin
       done <= 1'b0;
-      if (busy) begin
+      if (checking) begin
+        checking <= 1'b0;
+        if (fits) begin
+          busy     <= 1'b0;
+          done     <= 1'b1;
+          overflow <= 1'b1;
+        end
+      end else if (busy) begin
         bits_left <= bits_left - CountW'(1);
         if (bits_left == CountW'(1)) begin
           busy <= 1'b0;
@@ -76,45 +98,68 @@ module gi_div #(
         end
       end else if (start) begin
         busy      <= 1'b1;
-        bits_left <= CountW'(NumW);
+        overflow  <= 1'b0;
+        checking  <= Narrow;
+        bits_left <= CountW'(QuoW);
       end
     end
   end
 
   // Datapath
   always_ff @(posedge clk) begin
-    if (busy) begin
-      quotient <= {quotient[NumW-2:0], fits};
+    if (busy && !checking) begin
+      quotient <= {quotient[QuoW-2:0], fits};
       if (fits) begin
         remainder <= trial;
       end else begin
-        remainder <= {remainder[DenW-2:0], quotient[NumW-1]};
+        remainder <= {remainder[DenW-2:0], quotient[QuoW-1]};
       end
-    end else if (start) begin
-      quotient  <= numerator;
-      remainder <= '0;
+    end else if (start && !busy) begin
+      quotient  <= numerator[QuoW-1:0];
+      remainder <= Narrow ? DenW'(numerator[NumW-1-:TopW]) : '0;
       divisor   <= denominator;
     end
   end
 
 `ifndef SYNTHESIS
+  logic busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= busy;
+    end
+  end
+
   a_done_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
 
   a_done_ends_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy && $past(busy));
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !busy && busy_q);
 
   a_start_runs :
   assert property (@(posedge clk) disable iff (!rst_n) start && !busy |=> busy);
 
   a_run_length :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(busy) |-> busy [* NumW] ##1 done);
+  assert property (@(posedge clk) disable iff (!rst_n) busy && !busy_q && !checking |-> busy [* QuoW] ##1 done);
+
+  a_check_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) checking && fits |=> done && overflow);
+
+  a_check_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) checking && !fits |=> busy [* QuoW] ##1 done);
+
+  if (!Narrow) begin : g_full_check
+    a_full_never_overflows :
+    assert property (@(posedge clk) disable iff (!rst_n) !overflow);
+  end
 
   a_remainder_below_divisor :
-  assert property (@(posedge clk) disable iff (!rst_n) done && divisor != '0 |-> remainder < divisor);
+  assert property (@(posedge clk) disable iff (!rst_n) done && !overflow && divisor != '0 |-> remainder < divisor);
 
   a_zero_divisor :
-  assert property (@(posedge clk) disable iff (!rst_n) done && divisor == '0 |-> quotient == '1);
+  assert property (@(posedge clk) disable iff (!rst_n) done && !Narrow && divisor == '0 |-> quotient == '1);
 `endif
 
 endmodule
