@@ -12,7 +12,7 @@ SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 
 # Units whose mutants run in CI
-MUTANT_UNITS ?= parse egress patch rtc regs common trk
+MUTANT_UNITS ?= parse egress patch rtc regs common trk pdly servo
 
 RTL_FILES := $(shell cat rtl/gi.f)
 FORMAT_FILES := $(shell find rtl dv/tb -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)
