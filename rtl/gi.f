@@ -15,6 +15,9 @@ rtl/gi_parse_fields.sv
 rtl/gi_parse_queue.sv
 rtl/gi_parse_stamp.sv
 rtl/gi_parse.sv
+rtl/gi_egress_launch.sv
+rtl/gi_egress_check.sv
+rtl/gi_egress_follow.sv
 rtl/gi_egress.sv
 rtl/gi_patch.sv
 rtl/gi_phc.sv

@@ -192,8 +192,8 @@ module gi_patch
   assign s2_poison = (!s2_first && frame_poison) || s2_rtc_poison || (s2_ctl.op == PatchPoison);
   assign s2_corrected = (!s2_first && frame_corrected) || (s2_write && (|s2_ctl.cf_mask));
   assign s2_saturated = (!s2_first && frame_saturated)
-                     || (s2_write && (|s2_ctl.cf_mask) && (s2_ctl.op == PatchCorrect)
-                         && rsp_head.saturated);
+                     || (s2_write && (|s2_ctl.cf_mask)
+                         && ((s2_ctl.op == PatchCorrect) ? rsp_head.saturated : s2_ctl.saturated));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

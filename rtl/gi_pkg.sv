@@ -250,6 +250,7 @@ package gi_pkg;
   typedef struct packed {
     gi_patch_op_e op;
     logic rtc_pending;
+    logic saturated;
     logic [KeepW-1:0] cf_mask;
     logic [$clog2(KeepW)-1:0] cf_lane;
     logic [KeepW-1:0] csum_mask;
@@ -391,9 +392,7 @@ package gi_pkg;
     logic [PpsWidthW-1:0] pps_width;
   } gi_phc_cfg_t;
 
-  typedef struct packed {
-    logic [TrkAgeW-1:0] age_limit;
-  } gi_trk_cfg_t;
+  typedef struct packed {logic [TrkAgeW-1:0] age_limit;} gi_trk_cfg_t;
 
   typedef struct packed {
     logic enable;
@@ -409,7 +408,7 @@ package gi_pkg;
   } gi_servo_cfg_t;
 
   typedef struct packed {
-    logic [ClockIdW-1:0] clock_id;
+    logic [ClockIdW-1:0]  clock_id;
     logic [Ipv4AddrW-1:0] ipv4_addr;
   } gi_node_cfg_t;
 

@@ -1,0 +1,361 @@
+// Two-step path of one egress port. A two-step Sync copy that starts leaves a residence
+// request behind, and its result goes to the tracker once the copy's header check at the end
+// of the delay line has passed. A Follow_Up copy with a handle waits in the hold register
+// until no residence write of the port is outstanding and its own header check is decided,
+// then reads its slot, and on a hit the corrected field is summed in two stages before it may
+// start. Every Follow_Up copy with a handle sends exactly one read or release.
+
+module gi_egress_follow
+  import gi_pkg::*;
+#(
+  parameter int unsigned PortIndex = 0,
+  parameter type rtc_rsp_t = gi_rtc_rsp_t,
+  parameter type egr_t = gi_trk_egr_t,
+  parameter type slot_t = gi_trk_slot_t
+) (
+  input  logic                   clk,
+  input  logic                   rst_n,
+  input  logic                   link_up,
+
+  // Frame in the hold register
+  input  logic                   take_follow_up,
+  input  logic                   hold_follow_up,
+  input  gi_handle_t             handle,
+  input  logic [NumPorts-1:0]    dest_mask,
+  input  logic [CfW-1:0]         cf_in,
+  input  logic [LinkDelayW-1:0]  link_delay,
+  input  logic                   early_decided,
+  input  logic                   early_pass,
+  input  logic                   hold_first,
+  input  logic                   start,
+  input  logic                   discard,
+  input  logic                   drop,
+  output logic                   follow_up_leave,
+  output logic                   follow_up_miss,
+
+  // Residences of two-step Sync copies
+  input  logic                   residence_start,
+  input  logic                   rtc_rsp_valid,
+  input  rtc_rsp_t               rtc_rsp,
+  input  logic                   verdict_valid,
+  input  logic                   verdict_pass,
+
+  // Tracker
+  output logic                   trk_egr_valid,
+  output egr_t                   trk_egr,
+  input  logic                   trk_slot_valid,
+  input  slot_t                  trk_slot,
+
+  // Follow_Up corrections toward the rewrite, in frame order
+  output logic [CfW-1:0]         value,
+  output logic                   value_saturated,
+  input  logic                   value_pop
+);
+
+  localparam int unsigned OpenW = 3;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned HalfW = CfW / 2;
+  localparam int unsigned LowSumW = HalfW + 2;
+  localparam int unsigned HighSumW = HalfW + 2;
+
+  typedef enum logic [2:0] {
+    FollowIdle,
+    FollowWait,
+    FollowRead,
+    FollowLow,
+    FollowHigh,
+    FollowReady,
+    FollowPass,
+    FollowMiss
+  } follow_e;
+
+  typedef struct packed {
+    gi_handle_t handle;
+    logic [NumPorts-1:0] dest_mask;
+  } copy_t;
+
+  typedef struct packed {
+    logic poison;
+    logic [CfW-1:0] value;
+  } result_t;
+
+  typedef struct packed {
+    logic saturated;
+    logic [CfW-1:0] value;
+  } sum_t;
+
+  // Residence writes. The copy, its result and its verdict each wait in a queue of their own,
+  // in frame order, and the write is decided once all three are there.
+  logic result_mine;
+  logic copy_empty;
+  logic result_empty;
+  logic verdict_empty;
+  logic copy_full;
+  logic result_full;
+  logic verdict_full;
+  copy_t copy_in;
+  copy_t copy_head;
+  result_t result_in;
+  result_t result_head;
+  logic verdict_head;
+  logic resolve;
+  logic store;
+  logic [OpenW-1:0] open_writes;
+  logic [$clog2(QueueDepth+1)-1:0] copy_count;
+  logic [$clog2(QueueDepth+1)-1:0] result_count;
+  logic [$clog2(QueueDepth+1)-1:0] verdict_count;
+
+  assign result_mine = rtc_rsp_valid && (rtc_rsp.port == PortW'(PortIndex)) && (rtc_rsp.kind == RtcResidence);
+  assign copy_in     = '{handle: handle, dest_mask: dest_mask};
+  assign result_in   = '{poison: rtc_rsp.poison, value: rtc_rsp.value};
+  assign resolve     = !copy_empty && !result_empty && !verdict_empty;
+  assign store       = resolve && verdict_head && !result_head.poison;
+
+  gi_fifo #(
+    .T    (copy_t),
+    .Depth(QueueDepth)
+  ) u_copies (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (residence_start),
+    .wdata(copy_in),
+    .full (copy_full),
+    .pop  (resolve),
+    .rdata(copy_head),
+    .empty(copy_empty),
+    .count(copy_count)
+  );
+
+  gi_fifo #(
+    .T    (result_t),
+    .Depth(QueueDepth)
+  ) u_results (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (result_mine),
+    .wdata(result_in),
+    .full (result_full),
+    .pop  (resolve),
+    .rdata(result_head),
+    .empty(result_empty),
+    .count(result_count)
+  );
+
+  gi_fifo #(
+    .T    (logic),
+    .Depth(QueueDepth)
+  ) u_verdicts (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (verdict_valid),
+    .wdata(verdict_pass),
+    .full (verdict_full),
+    .pop  (resolve),
+    .rdata(verdict_head),
+    .empty(verdict_empty),
+    .count(verdict_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_writes <= '0;
+    end else begin
+      open_writes <= open_writes + OpenW'(residence_start) - OpenW'(resolve);
+    end
+  end
+
+  // Follow_Up copy in the hold register
+  follow_e state;
+  logic settled;
+  logic leaves;
+  logic send_read;
+  logic send_release;
+  logic [CfW-1:0] slot_residence;
+  logic [LowSumW-1:0] low_sum;
+  logic [HighSumW-1:0] high_sum;
+  logic [HighSumW-1:0] sum_high;
+  logic [HalfW-1:0] sum_low;
+  logic [CfW-1:0] sum_cf;
+  logic [HalfW-1:0] sum_residence;
+  sum_t sum;
+
+  assign settled = hold_follow_up && hold_first && (state == FollowWait) && (open_writes == '0);
+  assign send_read = settled && link_up && early_decided && early_pass;
+  assign send_release = settled && (!link_up || (early_decided && !early_pass));
+  assign leaves = hold_first && (start || discard || drop);
+
+  // A copy that finds the link down leaves at once, discarded, with its release
+  assign follow_up_leave = (settled && !link_up) || (state == FollowReady) || (state == FollowPass)
+                         || (state == FollowMiss);
+  assign follow_up_miss = (state == FollowMiss);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= FollowIdle;
+    end else if (take_follow_up) begin
+      state <= FollowWait;
+    end else if (leaves) begin
+      state <= FollowIdle;
+    end else begin
+      case (state)
+        FollowWait: begin
+          if (send_read) begin
+            state <= FollowRead;
+          end else if (send_release) begin
+            state <= FollowPass;
+          end
+        end
+        FollowRead: begin
+          if (trk_slot_valid) begin
+            state <= trk_slot.hit ? FollowLow : FollowMiss;
+          end
+        end
+        FollowLow: state <= FollowHigh;
+        FollowHigh: state <= FollowReady;
+        default: ;
+      endcase
+    end
+  end
+
+  // Follow_Up correction sat64(CF_in + residence + LD), low halves first. The low half of
+  // CF_in + LD is ready long before the slot answer, because the copy waits at least three
+  // cycles for it.
+  logic [HalfW:0] base_low;
+
+  always_ff @(posedge clk) begin
+    base_low <= (HalfW + 1)'(cf_in[HalfW-1:0]) + (HalfW + 1)'(link_delay);
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state == FollowRead) && trk_slot_valid) begin
+      slot_residence <= trk_slot.residence;
+    end
+    if (state == FollowLow) begin
+      low_sum       <= LowSumW'(base_low) + LowSumW'(slot_residence[HalfW-1:0]);
+      sum_cf        <= cf_in;
+      sum_residence <= slot_residence[CfW-1:HalfW];
+    end
+    if (state == FollowHigh) begin
+      sum_high <= high_sum;
+      sum_low  <= low_sum[HalfW-1:0];
+    end
+  end
+
+  // Saturation on the way into the queue
+  logic [HighSumW-HalfW:0] sum_top;
+
+  assign sum_top = sum_high[HighSumW-1:HalfW-1];
+
+  always_comb begin
+    sum.saturated = (sum_top != '0) && (sum_top != '1);
+    if (!sum.saturated) begin
+      sum.value = {sum_high[HalfW-1:0], sum_low};
+    end else if (sum_high[HighSumW-1]) begin
+      sum.value = {1'b1, (CfW - 1)'(0)};
+    end else begin
+      sum.value = {1'b0, {(CfW - 1) {1'b1}}};
+    end
+  end
+
+  assign high_sum = {{2{sum_cf[CfW-1]}}, sum_cf[CfW-1:HalfW]} + {{2{sum_residence[HalfW-1]}}, sum_residence}
+                  + HighSumW'(low_sum[LowSumW-1:HalfW]);
+
+  // Corrections wait here until their frame's last beat leaves the delay line
+  logic value_empty;
+  logic value_full;
+  sum_t value_head;
+  logic [1:0] value_count;
+  localparam int unsigned ValueDepth = 2;
+
+  gi_fifo #(
+    .T    (sum_t),
+    .Depth(ValueDepth)
+  ) u_values (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (start && (state == FollowReady)),
+    .wdata(sum),
+    .full (value_full),
+    .pop  (value_pop),
+    .rdata(value_head),
+    .empty(value_empty),
+    .count(value_count)
+  );
+
+  assign value           = value_head.value;
+  assign value_saturated = value_head.saturated;
+
+  // Tracker operations, one per cycle at most
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_egr_valid <= 1'b0;
+    end else begin
+      trk_egr_valid <= store || send_read || send_release;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store) begin
+      trk_egr.op        <= TrkEgrStamp;
+      trk_egr.handle    <= copy_head.handle;
+      trk_egr.dest_mask <= copy_head.dest_mask;
+      trk_egr.residence <= result_head.value;
+    end else begin
+      trk_egr.op        <= send_read ? TrkEgrRead : TrkEgrRelease;
+      trk_egr.handle    <= handle;
+      trk_egr.dest_mask <= dest_mask;
+      trk_egr.residence <= '0;
+    end
+  end
+
+  logic unused_bits;
+  assign unused_bits = ^{rtc_rsp.saturated, copy_count, result_count, verdict_count, value_count, value_empty, value_full};
+
+`ifndef SYNTHESIS
+  a_one_operation :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({store, send_read, send_release}));
+
+  a_copy_room :
+  assert property (@(posedge clk) disable iff (!rst_n) residence_start |-> !copy_full);
+
+  a_result_room :
+  assert property (@(posedge clk) disable iff (!rst_n) result_mine |-> !result_full);
+
+  a_verdict_room :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> !verdict_full);
+
+  a_open_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(open_writes) <= QueueDepth);
+
+  // Every result and verdict belongs to a copy that started
+  a_result_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) result_count <= copy_count);
+
+  a_verdict_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_count <= copy_count);
+
+  // The tracker answers a read exactly TrkReadLatency cycles later, and only a read
+  a_slot_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   trk_egr_valid && (trk_egr.op == TrkEgrRead) |-> ##TrkReadLatency trk_slot_valid);
+
+  a_slot_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_slot_valid |-> state == FollowRead);
+
+  // A Follow_Up copy never starts before its correction is summed
+  a_start_summed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   hold_follow_up && hold_first && start |-> (state == FollowReady) || (state == FollowPass));
+
+  a_value_room :
+  assert property (@(posedge clk) disable iff (!rst_n) start && (state == FollowReady) |-> !value_full);
+
+  a_value_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) value_pop |-> !value_empty);
+
+  // A Follow_Up copy waits in the hold register from its first beat until it leaves
+  a_follow_up_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) (state != FollowIdle) |-> hold_follow_up);
+`endif
+
+endmodule

@@ -1,0 +1,553 @@
+// Accept path and launch of one egress port. Beats of one frame at a time come from the fabric
+// or from the generator into a hold register with a look-ahead queue behind it, and both ready
+// outputs are flops, so they never follow the MAC grant of the same cycle. The beat in the hold
+// register launches into a granted slot once the wire accounting frees its start of frame, and
+// a frame that asks for a correction sends one request to the correction pipeline as it starts.
+
+module gi_egress_launch
+  import gi_pkg::*;
+#(
+  parameter type beat_t = gi_beat_t,
+  parameter type rtc_req_t = gi_rtc_req_t,
+  parameter int unsigned TagW = 4,
+  parameter int unsigned AheadDepth = 16
+) (
+  input  logic               clk,
+  input  logic               rst_n,
+  input  logic               link_up,
+  input  logic [FrtW-1:0]    frt_lead,
+  input  logic [CalW-1:0]    tx_latency,
+
+  // Fabric and generated frames
+  input  logic               fab_valid,
+  input  beat_t              fab_beat,
+  input  logic               fab_meta_valid,
+  output logic               fab_ready,
+  input  logic               gen_valid,
+  input  beat_t              gen_beat,
+  output logic               gen_ready,
+
+  // Beats taken into the frame path
+  output logic               take,
+  output beat_t              take_beat,
+  output logic               take_first,
+  output logic               take_gen,
+  output logic [TagW-1:0]    take_tag,
+  output logic [TagW-1:0]    frame_tag,
+  output logic               source_gap,
+
+  // Frame in the hold register
+  input  logic               leave_allowed,
+  input  logic               leave_drop,
+  input  logic               request_pending,
+  input  rtc_req_t           request_fields,
+  output logic               hold_first,
+  output logic               start,
+  output logic               discard,
+  output logic               drop,
+  output logic               underrun,
+  output logic [FrtW-1:0]    egress_stamp,
+
+  // Launched beat
+  output logic               launch,
+  output beat_t              launch_beat,
+  output logic [KeepW-1:0]   launch_fcs_mask,
+  output logic [1:0]         launch_fcs_lane,
+
+  // MAC slot grants
+  input  logic               mac_ready,
+  input  logic [SubnsW-1:0]  mac_slot_subns,
+
+  // Correction requests
+  output logic               rtc_req_valid,
+  output rtc_req_t           rtc_req,
+  input  logic               rtc_grant
+);
+
+  localparam int unsigned CountW = $clog2(AheadDepth + 1);
+  localparam int unsigned ByteCountW = $clog2(KeepW + 1);
+  localparam int unsigned SpacingW = $clog2(RtcRequestSpacing);
+  localparam int unsigned WaitW = $clog2(ArbWaitMax + 2);
+  localparam int unsigned SubnsShift = 8;
+  localparam int unsigned FcsBytes = 4;
+  localparam int unsigned FcsLaneW = $clog2(FcsBytes);
+  localparam int unsigned StampHalfW = FrtW / 2;
+  localparam int unsigned StampCarryW = 2;
+  localparam int unsigned StampLowW = StampHalfW + StampCarryW;
+  localparam int unsigned StampCarries = 3;
+  localparam logic [WireTimeW-1:0] CycleTime = WireCycleTime;
+  localparam logic signed [WireTimeW-1:0] WireFloor = -(2 ** (WireTimeW - 2));
+  localparam int unsigned WireNetEntries = KeepW + WireGapBytes + 1;
+
+  // Wire time of a number of bytes less one cycle
+  typedef logic signed [WireNetEntries-1:0][WireTimeW-1:0] wire_net_table_t;
+
+  function automatic wire_net_table_t wire_net_table();
+    for (int count = 0; count < WireNetEntries; count++) begin
+      wire_net_table[count] = $signed(count * WireByteTime - WireCycleTime);
+    end
+  endfunction
+
+  localparam wire_net_table_t WireNet = wire_net_table();
+
+  // Wire time of a beat, with the gap behind a last beat, less one cycle. A table of
+  // constants, so no multiplier sits behind the frame inputs.
+  function automatic logic signed [WireTimeW-1:0] beat_wire_net(input logic [ByteCountW-1:0] bytes, input logic last);
+    beat_wire_net = '0;
+    for (int count = 0; count <= KeepW; count++) begin
+      if (bytes == ByteCountW'(count)) begin
+        if (last) begin
+          beat_wire_net = WireNet[count+WireGapBytes];
+        end else begin
+          beat_wire_net = WireNet[count];
+        end
+      end
+    end
+  endfunction
+
+  // Wire time left after this cycle. Inside a frame the count may go negative but stops at a
+  // floor, and between frames it stops at zero.
+  function automatic logic signed [WireTimeW-1:0] wire_limit(input logic signed [WireTimeW-1:0] value,
+                                                             input logic continues);
+    wire_limit = value;
+    if (value < WireFloor) begin
+      wire_limit = WireFloor;
+    end
+    if (!continues && (value < 0)) begin
+      wire_limit = '0;
+    end
+  endfunction
+
+  // Source of the beats
+  logic synced;
+  logic frame_open;
+  logic frame_gen;
+  logic fab_take;
+  logic gen_take;
+
+  assign fab_take   = fab_valid && fab_ready;
+  assign gen_take   = gen_valid && gen_ready;
+  assign take_gen   = gen_ready;
+  assign take_beat  = gen_ready ? gen_beat : fab_beat;
+  assign take       = gen_take || (fab_take && (synced || fab_meta_valid));
+  assign take_first = !frame_open;
+  assign take_tag   = take_first ? frame_tag + 1'b1 : frame_tag;
+
+  // Ready cycle inside a frame without a beat
+  assign source_gap = frame_open && ((fab_ready && !fab_valid) || (gen_ready && !gen_valid));
+
+  // Hold register and look-ahead queue
+  logic hold_valid;
+  beat_t hold_beat;
+  logic signed [WireTimeW-1:0] hold_wire_net;
+  logic [ByteCountW-1:0] hold_bytes;
+  logic sending;
+  logic dropping;
+  logic consume;
+  logic hold_free;
+  logic hold_load;
+  logic store_direct;
+  logic ahead_push;
+  logic ahead_pop;
+  logic ahead_full;
+  logic ahead_empty;
+  beat_t ahead_head;
+  logic [CountW-1:0] ahead_count;
+
+  assign consume      = dropping && hold_valid;
+  assign hold_free    = !hold_valid || launch || discard || drop || consume;
+  assign store_direct = take && ahead_empty && hold_free;
+  assign ahead_push   = take && !store_direct;
+  assign ahead_pop    = hold_free && !ahead_empty;
+  assign hold_load    = store_direct || ahead_pop;
+
+  gi_fifo #(
+    .T    (beat_t),
+    .Depth(AheadDepth)
+  ) u_ahead (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (ahead_push),
+    .wdata(take_beat),
+    .full (ahead_full),
+    .pop  (ahead_pop),
+    .rdata(ahead_head),
+    .empty(ahead_empty),
+    .count(ahead_count)
+  );
+
+  // Beat behind the hold register
+  logic  next_valid;
+  beat_t next_beat;
+
+  assign next_valid = !ahead_empty || take;
+  assign next_beat  = ahead_empty ? take_beat : ahead_head;
+
+  // Ready for the next cycle, from the state this cycle leaves behind. Inside a frame a beat
+  // needs a free queue entry whatever the hold register does, and a first beat needs the hold
+  // register and the queue empty, so it goes straight into the hold register. At a frame
+  // boundary ready goes only to a source that already waits, and a waiting generated frame
+  // goes first.
+  logic hold_valid_next;
+  logic [CountW-1:0] count_next;
+  logic open_next;
+  logic gen_next;
+  logic room_next;
+  logic empty_next;
+  logic gen_waiting;
+  logic fab_waiting;
+
+  assign hold_valid_next = hold_load || (hold_valid && !hold_free);
+  assign count_next      = ahead_count + CountW'(ahead_push) - CountW'(ahead_pop);
+  assign open_next       = take ? !take_beat.last : frame_open;
+  assign gen_next        = (take && take_first) ? take_gen : frame_gen;
+  assign room_next       = (32'(count_next) < AheadDepth);
+  assign empty_next      = !hold_valid_next && (count_next == '0);
+  assign gen_waiting     = gen_valid && !gen_take;
+  assign fab_waiting     = fab_valid && !fab_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fab_ready <= 1'b0;
+      gen_ready <= 1'b0;
+    end else if (open_next) begin
+      fab_ready <= room_next && !gen_next;
+      gen_ready <= room_next && gen_next;
+    end else begin
+      fab_ready <= empty_next && fab_waiting && !gen_waiting;
+      gen_ready <= empty_next && gen_waiting;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      synced     <= 1'b0;
+      frame_open <= 1'b0;
+      frame_gen  <= 1'b0;
+      frame_tag  <= '0;
+    end else begin
+      if (fab_take && fab_meta_valid) begin
+        synced <= 1'b1;
+      end
+      if (take) begin
+        frame_open <= !take_beat.last;
+        frame_gen  <= gen_next;
+        frame_tag  <= take_tag;
+      end
+    end
+  end
+
+  // Launch decision
+  logic [WireTimeW-1:0] slot_time;
+  logic signed [WireTimeW-1:0] wire_busy;
+  logic [SpacingW-1:0] spacing;
+  logic wire_free;
+  logic spacing_free;
+  logic next_known;
+  logic leave;
+
+  // A beat waits while the beat behind it is missing, because that beat may hold the start of
+  // the FCS. Only a source gap does this, and its empty slot then comes one beat early.
+  assign next_known   = hold_beat.last || next_valid;
+  assign hold_first   = hold_valid && !sending && !dropping;
+  assign slot_time    = WireTimeW'({mac_slot_subns, SubnsShift'(0)});
+  assign wire_free    = $signed(slot_time) >= wire_busy;
+  assign spacing_free = !request_pending || (spacing == '0);
+  assign leave        = hold_first && leave_allowed;
+  assign discard      = leave && !link_up;
+  assign drop         = leave && link_up && leave_drop;
+  assign start        = leave && link_up && !leave_drop && mac_ready && wire_free && spacing_free && next_known;
+  assign launch       = start || (sending && hold_valid && mac_ready && next_known);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+      sending    <= 1'b0;
+      dropping   <= 1'b0;
+    end else begin
+      if (hold_load) begin
+        hold_valid <= 1'b1;
+      end else if (hold_free) begin
+        hold_valid <= 1'b0;
+      end
+
+      if (launch) begin
+        sending <= !hold_beat.last;
+      end
+
+      // A discarded or dropped frame leaves the hold register one beat per cycle
+      if (discard || drop || consume) begin
+        dropping <= !hold_beat.last;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_load) begin
+      hold_beat     <= next_beat;
+      hold_bytes    <= keep_bytes(next_beat.keep);
+      hold_wire_net <= beat_wire_net(keep_bytes(next_beat.keep), next_beat.last);
+    end
+  end
+
+  // Wire accounting, in 2^-16 ns from the start of the slot granted now. Inside a frame the
+  // count may go negative, because the MAC paces the frame's bytes from its start of frame and
+  // a grant gap must not push the next start back. The three outcomes are formed side by side,
+  // so the grant inputs only select among them.
+  logic signed [WireTimeW-1:0] wire_on_start;
+  logic signed [WireTimeW-1:0] wire_on_launch;
+  logic signed [WireTimeW-1:0] wire_on_idle;
+  logic signed [WireTimeW-1:0] wire_next;
+
+  assign wire_on_start  = wire_limit($signed(slot_time) + hold_wire_net, !hold_beat.last);
+  assign wire_on_launch = wire_limit(wire_busy + hold_wire_net, !hold_beat.last);
+  assign wire_on_idle   = wire_limit(wire_busy - $signed(CycleTime), sending);
+
+  always_comb begin
+    if (start) begin
+      wire_next = wire_on_start;
+    end else if (launch) begin
+      wire_next = wire_on_launch;
+    end else begin
+      wire_next = wire_on_idle;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wire_busy <= '0;
+    end else begin
+      wire_busy <= wire_next;
+    end
+  end
+
+  // Egress stamp. It is added in two halves, and the upper half of the lead time is prepared
+  // for every carry the lower half can give, which keeps the grant inputs off a 64-bit carry
+  // chain.
+  logic [StampLowW-1:0] stamp_low;
+  logic [StampCarries-1:0][StampHalfW-1:0] stamp_high;
+  logic [StampHalfW-1:0] stamp_upper;
+
+  assign stamp_low = StampLowW'(frt_lead[StampHalfW-1:0]) + StampLowW'(slot_time) + StampLowW'(tx_latency);
+
+  for (genvar carry = 0; carry < StampCarries; carry++) begin : g_stamp_high
+    assign stamp_high[carry] = frt_lead[FrtW-1:StampHalfW] + StampHalfW'(carry);
+  end
+
+  // Three addends below 2^32 carry at most 2
+  always_comb begin
+    case (stamp_low[StampHalfW+:StampCarryW])
+      2'd0: stamp_upper = stamp_high[0];
+      2'd1: stamp_upper = stamp_high[1];
+      default: stamp_upper = stamp_high[2];
+    endcase
+  end
+
+  assign egress_stamp = {stamp_upper, stamp_low[StampHalfW-1:0]};
+
+  // Correction request
+  logic request;
+  logic [WaitW-1:0] request_wait;
+  rtc_req_t request_word;
+
+  assign request = start && request_pending;
+
+  always_comb begin
+    request_word          = request_fields;
+    request_word.eg_stamp = egress_stamp;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rtc_req_valid <= 1'b0;
+      spacing       <= '0;
+      request_wait  <= '0;
+    end else begin
+      if (request) begin
+        rtc_req_valid <= 1'b1;
+      end else if (rtc_grant) begin
+        rtc_req_valid <= 1'b0;
+      end
+
+      if (request) begin
+        spacing <= SpacingW'(RtcRequestSpacing - 1);
+      end else if (spacing != '0) begin
+        spacing <= spacing - 1'b1;
+      end
+
+      if (rtc_req_valid && !rtc_grant) begin
+        request_wait <= request_wait + 1'b1;
+      end else begin
+        request_wait <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request) begin
+      rtc_req <= request_word;
+    end
+  end
+
+  // Lanes of the FCS in a launched beat. A last beat of fewer than four bytes leaves the
+  // start of the FCS in the beat before it.
+  logic next_short;
+  logic [ByteCountW-1:0] next_bytes;
+
+  assign next_bytes  = keep_bytes(next_beat.keep);
+  assign next_short  = next_valid && next_beat.last && (next_bytes < ByteCountW'(FcsBytes));
+  assign launch_beat = hold_beat;
+
+  always_comb begin
+    launch_fcs_mask = '0;
+    launch_fcs_lane = hold_bytes[FcsLaneW-1:0];
+    if (hold_beat.last) begin
+      launch_fcs_mask = hold_beat.keep & ~(hold_beat.keep >> FcsBytes);
+    end else if (next_short) begin
+      launch_fcs_mask = {KeepW{1'b1}} << (FcsBytes + 32'(next_bytes));
+      launch_fcs_lane = next_bytes[FcsLaneW-1:0];
+    end
+  end
+
+  // Underrun. A frame with gaps counts once, at its start or at its first gap after it, so a
+  // frame that does not leave never counts.
+  logic frame_gap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_gap <= 1'b0;
+    end else if (take && take_first) begin
+      frame_gap <= 1'b0;
+    end else if (source_gap) begin
+      frame_gap <= 1'b1;
+    end
+  end
+
+  assign underrun = (start && (frame_gap || source_gap)) || (source_gap && sending && !frame_gap);
+
+  logic unused_bits;
+  assign unused_bits = ^{hold_bytes[ByteCountW-1:FcsLaneW], ahead_full};
+
+  // A testbench that provokes an underrun on purpose defines GI_ALLOW_UNDERRUN
+`ifdef GI_ALLOW_UNDERRUN
+  localparam bit CheckUnderrun = 1'b0;
+`else
+  localparam bit CheckUnderrun = 1'b1;
+`endif
+
+`ifndef SYNTHESIS
+  // Fabric and generator contract, a beat in every ready cycle within a frame
+  a_fabric_beat_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) CheckUnderrun && !frame_gen |-> !source_gap);
+
+  a_generator_beat_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_gen |-> !source_gap);
+
+  a_meta_on_first_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) synced && fab_take && fab_meta_valid |-> !frame_open);
+
+  a_fabric_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fab_valid |-> (fab_beat.last ? (fab_beat.keep[0] && ((fab_beat.keep & (fab_beat.keep + 1'b1)) == '0))
+                                                : (fab_beat.keep == '1)));
+
+  a_generator_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gen_valid |-> (gen_beat.last ? (gen_beat.keep[0] && ((gen_beat.keep & (gen_beat.keep + 1'b1)) == '0))
+                                                : (gen_beat.keep == '1)));
+
+  a_fabric_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) fab_valid && !fab_ready |=> fab_valid && $stable(
+      {fab_beat, fab_meta_valid}
+  ));
+
+  a_generator_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) gen_valid && !gen_ready |=> gen_valid && $stable(gen_beat));
+
+  // One source at a time, and a ready inside a frame always has room behind it
+  a_ready_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fab_ready && gen_ready));
+
+  a_ready_source :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_open && (fab_ready || gen_ready) |-> gen_ready == frame_gen);
+
+  a_ahead_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_push |-> !ahead_full);
+
+  // The hold register and the queue carry one frame, the one the walk describes
+  a_first_beat_direct :
+  assert property (@(posedge clk) disable iff (!rst_n) take && take_first |-> store_direct && !hold_valid);
+
+  a_ahead_not_first :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_push |-> frame_open);
+
+  a_ahead_behind_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !ahead_empty |-> hold_valid);
+
+  a_leave_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({start, discard, drop}));
+
+  a_wire_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !sending |-> (wire_busy >= 0) && (wire_busy < 2 ** (WireTimeW - 2)));
+
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rtc_req_valid && !rtc_grant |=> rtc_req_valid);
+
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rtc_req_valid && !rtc_grant |=> $stable(rtc_req));
+
+  a_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) rtc_grant |-> rtc_req_valid);
+
+  a_request_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) request |-> !rtc_req_valid || rtc_grant);
+
+  a_request_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(request_wait) <= ArbWaitMax);
+
+  a_egress_stamp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   start |-> egress_stamp == frt_lead + FrtW'(slot_time) + FrtW'(tx_latency));
+
+  // Wire rule on exact times, scaled by 17 * 25 * 2^16 so that a cycle (40/17 ns), a sub-cycle
+  // step (2^-8 ns) and a byte (0.32 ns) are whole numbers. It is independent of the rounded
+  // accounting above, which may only start a frame later than this.
+  localparam longint unsigned ScaledCycle = 40 * 25 * 65536;
+  localparam longint unsigned ScaledSubns = 17 * 25 * 256;
+  localparam longint unsigned ScaledByte = 8 * 17 * 65536;
+
+  longint unsigned grant_time;
+  longint unsigned frame_start_time;
+  longint unsigned frame_bytes;
+  longint unsigned wire_free_time;
+  longint unsigned slot_cross_time;
+
+  assign slot_cross_time = grant_time + longint'(mac_slot_subns) * ScaledSubns;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_time       <= '0;
+      frame_start_time <= '0;
+      frame_bytes      <= '0;
+      wire_free_time   <= '0;
+    end else begin
+      grant_time <= grant_time + ScaledCycle;
+      if (start) begin
+        frame_start_time <= slot_cross_time;
+      end
+      if (launch) begin
+        frame_bytes <= (start ? '0 : frame_bytes) + longint'(hold_bytes);
+      end
+      if (launch && hold_beat.last) begin
+        wire_free_time <= (start ? slot_cross_time : frame_start_time)
+                        + ((start ? '0 : frame_bytes) + longint'(hold_bytes) + longint'(WireGapBytes)) * ScaledByte;
+      end
+    end
+  end
+
+  a_wire_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> slot_cross_time >= wire_free_time);
+`endif
+
+endmodule
