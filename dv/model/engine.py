@@ -1,10 +1,11 @@
 """Transaction-level model of the engine at its ports."""
 
+from collections import defaultdict
 from dataclasses import dataclass, field, fields
 from enum import IntEnum
 from fractions import Fraction
 
-from correction import Kind, correct, to_signed
+from correction import Kind, correct, saturate, to_signed
 
 from frames import (
     DELAY_REQ,
@@ -19,6 +20,7 @@ from frames import (
     fcs_ok,
     walk,
 )
+from tracker import KIND_PDELAY, KIND_SYNC, HandleBook, Key, Outcome, Tracker
 
 NUM_PORTS = 8
 NUM_DOMAINS = 4
@@ -76,6 +78,7 @@ COUNTERS = (
     "tx_corrected",
     "tx_poisoned",
     "tx_saturated",
+    "tx_follow_up_dropped",
 )
 
 CLASS_COUNTER = {
@@ -197,7 +200,19 @@ def record_diff(seen: Record, expected: Record, names) -> list:
 
 RECORD_FIELDS = tuple(f.name for f in fields(Record))
 RECORD_FIELDS_PTP = tuple(n for n in RECORD_FIELDS if n not in ("handle_gen", "handle_index"))
+RECORD_FIELDS_UNKNOWN_DOMAIN = tuple(n for n in RECORD_FIELDS_PTP if n not in ("domain_idx", "rr"))
 RECORD_FIELDS_OTHER = ("cls", "port", "action")
+
+
+def specified_fields(record: Record, names=RECORD_FIELDS_PTP) -> list:
+    """Fields of names that the class of an expected record specifies; the stamp only when it is valid."""
+    if record.cls == Cls.PTP:
+        allowed = RECORD_FIELDS_PTP
+    elif record.cls == Cls.UNKNOWN_DOMAIN:
+        allowed = RECORD_FIELDS_UNKNOWN_DOMAIN
+    else:
+        allowed = RECORD_FIELDS_OTHER
+    return [n for n in names if n in allowed and (n != "stamp" or record.stamp_valid)]
 
 
 # Ingress
@@ -243,21 +258,24 @@ def ingress(frame: bytes, port: int, mac_error: bool, age: int, tag_cycle: int, 
     cls, info = classify(frame, mac_error, cfg)
     record = Record(cls=int(cls), port=port, action=FORWARD)
     stamp_valid = age <= 15
-    if cls == Cls.PTP:
-        index = cfg.domain_index(info.domain)
+    if cls in (Cls.PTP, Cls.UNKNOWN_DOMAIN):
         msg = info.msg_type
         port_cfg = cfg.ports[port]
         record.msg_type = msg
         record.udp = int(info.udp)
-        record.domain_idx = index
         record.two_step = int(bool(info.flags & TWO_STEP_FLAG))
         record.stamp_valid = int(stamp_valid)
         record.stamp = ingress_stamp(tag_cycle, subns, port_cfg) if stamp_valid else 0
         record.cf_in = info.cf & MASK64
-        record.rr = cfg.domains[index].rr
         record.link_delay = port_cfg.link_delay if port_cfg.p2p and msg in (SYNC, FOLLOW_UP) else 0
         pdelay = msg in (PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FOLLOW_UP)
         record.action = DISCARD if pdelay and port_cfg.p2p else FORWARD
+
+    # domain_idx and rr say nothing for an unknown domain
+    if cls == Cls.PTP:
+        index = cfg.domain_index(info.domain)
+        record.domain_idx = index
+        record.rr = cfg.domains[index].rr
     missing = cls in (Cls.PTP, Cls.UNKNOWN_DOMAIN) and not stamp_valid
     return Ingress(int(cls), record, missing)
 
@@ -278,6 +296,9 @@ def ingress_counters(cls: int, stamp_missing: bool) -> dict:
 PASS = "pass"
 CORRECT = "correct"
 POISON = "poison"
+DROP = "drop"
+
+FOLLOW_TYPES = (FOLLOW_UP, PDELAY_RESP_FOLLOW_UP)
 
 
 def one_step_kind(record: Record) -> bool:
@@ -287,12 +308,12 @@ def one_step_kind(record: Record) -> bool:
 
 def two_step_kind(record: Record) -> bool:
     msg, two_step = record.msg_type, record.two_step
-    return msg in (FOLLOW_UP, PDELAY_RESP_FOLLOW_UP) or (msg in (SYNC, PDELAY_RESP) and two_step)
+    return msg in FOLLOW_TYPES or (msg in (SYNC, PDELAY_RESP) and two_step)
 
 
 @dataclass
 class Egress:
-    """Expected frame on the MAC and the counters it advances."""
+    """Expected frame on the MAC and the counters it advances; stamp is the residence a Sync copy stores."""
 
     frame: bytes
     action: str
@@ -300,33 +321,84 @@ class Egress:
     value: int = 0
     residence: int = 0
     exact: Fraction | None = None
+    stamp: int | None = None
 
 
-def egress(frame: bytes, record: Record | None, port: int, eg_stamp: int) -> Egress:
-    """Expected MAC frame for a fabric frame launched with egress stamp eg_stamp."""
+def headers_agree(info, msg_type: int, udp: bool) -> bool:
+    # The egress walk does not hold messageLength against the frame's length
+    return info.ptp and not info.header_short and not info.malformed and info.msg_type == msg_type and info.udp == udp
+
+
+def egress(frame: bytes, record: Record | None, port: int, eg_stamp: int, slot: int | None = None) -> Egress:
+    """Expected MAC frame for a fabric frame launched with egress stamp eg_stamp.
+
+    slot is the residence that a Follow_Up copy with a handle reads on this port, or None when the read misses.
+    """
     counts = {"tx_launched": 1}
     if record is None:
         counts["tx_metadata_missing"] = 1
         return Egress(frame, PASS, counts)
-    if record.cls != Cls.PTP:
+    if record.action != FORWARD or record.cls not in (Cls.PTP, Cls.UNKNOWN_DOMAIN):
         return Egress(frame, PASS, counts)
-    if record.action == FORWARD and one_step_kind(record):
-        info = walk(frame[:-4])
-        # The egress walk does not hold messageLength against the frame's length
-        agrees = (
-            info.ptp
-            and not info.header_short
-            and not info.malformed
-            and info.msg_type == record.msg_type
-            and info.udp == bool(record.udp)
-        )
-        if not agrees:
+    info = walk(frame[:-4])
+
+    if record.msg_type in FOLLOW_TYPES:
+        if not record.handle_valid:
+            if record.cls == Cls.UNKNOWN_DOMAIN:
+                return Egress(frame, PASS, counts)
+            return Egress(frame, DROP, {"tx_follow_up_dropped": 1})
+        if not headers_agree(info, record.msg_type, bool(record.udp)):
+            counts["tx_header_mismatch"] = 1
+            return Egress(frame, PASS, counts)
+        return follow_up(frame, info, to_signed(record.cf_in, 64), record.link_delay, slot, counts)
+
+    if record.cls == Cls.UNKNOWN_DOMAIN:
+        return Egress(frame, PASS, counts)
+
+    if one_step_kind(record):
+        if not headers_agree(info, record.msg_type, bool(record.udp)):
             counts["tx_header_mismatch"] = 1
             return Egress(frame, PASS, counts)
         return rewrite(frame, record, info, eg_stamp, counts)
-    if two_step_kind(record):
-        counts["tx_two_step_unhandled"] = 1
+
+    if record.msg_type in (SYNC, PDELAY_RESP) and record.two_step:
+        if not record.handle_valid:
+            counts["tx_two_step_unhandled"] = 1
+            return Egress(frame, PASS, counts)
+        if not headers_agree(info, record.msg_type, bool(record.udp)):
+            counts["tx_header_mismatch"] = 1
+            return Egress(frame, PASS, counts)
+        result = correct(Kind.RESIDENCE, bool(record.stamp_valid), record.stamp, eg_stamp, 0, record.rr, 0)
+        residence = to_signed(eg_stamp - record.stamp, 64)
+        return Egress(frame, PASS, counts, residence=residence, stamp=None if result.poison else result.value)
     return Egress(frame, PASS, counts)
+
+
+def patched(frame: bytes, info, cf: int | None, udp: bool, poison: bool = False) -> bytes:
+    """Frame with a new correctionField, the UDP checksum zeroed and the FCS carried over."""
+    body = bytearray(frame[:-4])
+    cf_offset = info.ptp_offset + 8
+    if cf is not None:
+        body[cf_offset : cf_offset + 8] = (cf & MASK64).to_bytes(8, "big")
+    if udp:
+        body[info.udp_csum_offset : info.udp_csum_offset + 2] = b"\0\0"
+    fcs = fcs_of(frame) ^ crc(frame[:-4]) ^ crc(bytes(body))
+    if poison:
+        fcs ^= 0xFFFF_FFFF
+    return bytes(body) + fcs.to_bytes(4, "little")
+
+
+def follow_up(frame: bytes, info, cf_in: int, link_delay: int, slot: int | None, counts: dict) -> Egress:
+    """A Follow_Up copy with a handle: its Sync's residence on this port added, or dropped on a miss."""
+    if slot is None:
+        return Egress(frame, DROP, {"tx_follow_up_dropped": 1})
+    exact = cf_in + to_signed(slot, 64) + link_delay
+    value, saturated = saturate(exact)
+    counts["tx_corrected"] = 1
+    if saturated:
+        counts["tx_saturated"] = 1
+    out = patched(frame, info, value, info.udp)
+    return Egress(out, CORRECT, counts, value, to_signed(slot, 64), Fraction(exact))
 
 
 def rewrite(frame: bytes, record: Record, info, eg_stamp: int, counts: dict) -> Egress:
@@ -339,26 +411,130 @@ def rewrite(frame: bytes, record: Record, info, eg_stamp: int, counts: dict) -> 
         record.rr,
         record.link_delay,
     )
-    body = bytearray(frame[:-4])
-    cf_offset = info.ptp_offset + 8
-    if not result.poison:
-        body[cf_offset : cf_offset + 8] = (result.value & MASK64).to_bytes(8, "big")
-    if record.udp:
-        body[info.udp_csum_offset : info.udp_csum_offset + 2] = b"\0\0"
-    fcs = fcs_of(frame) ^ crc(frame[:-4]) ^ crc(bytes(body))
     residence = to_signed(eg_stamp - record.stamp, 64)
     if result.poison:
         counts["tx_poisoned"] = 1
-        fcs ^= 0xFFFF_FFFF
         action = POISON
     else:
         counts["tx_corrected"] = 1
         if result.saturated:
             counts["tx_saturated"] = 1
         action = CORRECT
-    out = bytes(body) + fcs.to_bytes(4, "little")
+    out = patched(frame, info, None if result.poison else result.value, bool(record.udp), result.poison)
     exact = Fraction(to_signed(record.cf_in, 64)) + Fraction(residence * record.rr, 1 << 40) + record.link_delay
     return Egress(out, action, counts, result.value, residence, exact)
+
+
+# Two-step forwarding
+
+
+def tracker_request(info, cls: int, port: int, port_cfg: PortCfg):
+    """The tracker request a received frame makes, as (op, key), or None."""
+    if not info.ptp or info.header_short or cls not in (Cls.PTP, Cls.UNKNOWN_DOMAIN):
+        return None
+    msg = info.msg_type
+    if msg in (PDELAY_RESP, PDELAY_RESP_FOLLOW_UP) and port_cfg.p2p:
+        return None
+    kind = KIND_PDELAY if msg in (PDELAY_RESP, PDELAY_RESP_FOLLOW_UP) else KIND_SYNC
+    key = Key(kind, info.domain, port, info.source, info.seq_id)
+    if msg in (SYNC, PDELAY_RESP) and info.flags & TWO_STEP_FLAG and cls == Cls.PTP:
+        return "alloc", key
+    if msg in FOLLOW_TYPES:
+        return "lookup", key
+    return None
+
+
+class TwoStep:
+    """Tracker answers at ingress and slot use at egress, applied in the order the testbench sees them.
+
+    Entries of the model travel with the records the fabric echoes, so a copy always names the entry its
+    frame was answered with, whatever handle values the design reuses.
+    """
+
+    def __init__(self, age_limit: int = 0):
+        self.tracker = Tracker(age_limit=age_limit)
+        self.handles = HandleBook()
+        self.outcomes = defaultdict(int)
+        self.aged_early = 0
+
+    def reset(self):
+        self.tracker.reset()
+        self.handles.clear()
+
+    def set_age_limit(self, limit: int):
+        self.tracker.age_limit = limit
+
+    @property
+    def counts(self):
+        return self.tracker.counts
+
+    def advance(self, cycle: int):
+        self.tracker.age(cycle)
+
+    def ingress(self, port: int, frame: bytes, cls: int, record: Record, cfg: Config, first: int, last: int) -> list:
+        """Check the handle of a record the fabric received; the frame's first beat came in cycle first."""
+        self.advance(last)
+        info = walk(frame[:-4] if len(frame) >= 4 else b"")
+        request = tracker_request(info, cls, port, cfg.ports[port])
+        if request is None:
+            # handle_valid is specified for the classes Ptp and UnknownDomain only
+            if cls in (Cls.PTP, Cls.UNKNOWN_DOMAIN) and record.handle_valid:
+                return [f"handle_valid {record.handle_valid}, expected 0"]
+            return []
+        op, key = request
+        if op == "alloc":
+            outcome, entry = self.tracker.alloc(key, first, last)
+        else:
+            entry = self.tracker.find(key)
+            if entry is not None and not record.handle_valid and self.tracker.may_age(entry, last):
+                self.tracker.end_early(entry, last)
+                self.aged_early += 1
+            outcome, entry = self.tracker.lookup(key, last)
+        self.outcomes[outcome.value] += 1
+        where = f"{'Sync' if op == 'alloc' else 'Follow_Up'} {key}"
+        if bool(record.handle_valid) != outcome.handle_valid:
+            return [f"{where}: handle_valid {record.handle_valid}, expected {int(outcome.handle_valid)} ({outcome.value})"]
+        if not outcome.handle_valid:
+            return []
+        handle = (record.handle_gen << 8) | record.handle_index
+        record.tracked = entry
+        if outcome == Outcome.ALLOC:
+            problem = self.handles.bind(entry, handle)
+            return [f"{where}: {problem}"] if problem else []
+        if handle != entry.handle:
+            return [f"{where}: handle {handle:#05x}, expected {entry.handle:#05x} of its Sync's entry"]
+        return []
+
+    def slot(self, port: int, record: Record | None):
+        """Residence a Follow_Up copy would read on a port now, or None."""
+        entry = getattr(record, "tracked", None)
+        if entry is None or not entry.live:
+            return None
+        slot = entry.slots[port]
+        return slot.residence if slot.stamped and not slot.read else None
+
+    def launched(self, port: int, record: Record | None, expected: Egress, cycle: int):
+        """A copy left the port, or was dropped there."""
+        entry = getattr(record, "tracked", None)
+        if entry is None:
+            return
+        self.advance(cycle)
+        mask = getattr(record, "dest_mask", 1 << port)
+        if record.msg_type in (SYNC, PDELAY_RESP) and record.cls == Cls.PTP:
+            if expected.stamp is not None:
+                self.tracker.stamp(entry, port, expected.stamp, cycle)
+        elif expected.action in (CORRECT, DROP):
+            self.tracker.read(entry, port, mask, cycle)
+        else:
+            self.tracker.release(entry, port, mask, cycle)
+
+    def discarded(self, port: int, record: Record | None, cycle: int):
+        """A copy was discarded for a down link."""
+        entry = getattr(record, "tracked", None)
+        if entry is None or (record.cls == Cls.PTP and record.msg_type not in FOLLOW_TYPES):
+            return
+        self.advance(cycle)
+        self.tracker.release(entry, port, getattr(record, "dest_mask", 1 << port), cycle)
 
 
 # Hardware clock

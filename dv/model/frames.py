@@ -195,6 +195,7 @@ class Walk:
     domain: int = 0
     flags: int = 0
     cf: int = 0
+    source: int = 0
     seq_id: int = 0
 
 
@@ -265,6 +266,7 @@ def walk(body: bytes) -> Walk:
     result.domain = header[4]
     result.flags = be16(header, 6)
     result.cf = int.from_bytes(header[8:16], "big", signed=True)
+    result.source = int.from_bytes(header[20:30], "big")
     result.seq_id = be16(header, 30)
     length = be16(header, 2)
     if size < ptp_offset + length:
