@@ -2,102 +2,162 @@
 
 import cocotb
 
+import engine
 import regs
-from engine import COUNTERS, NUM_DOMAINS, NUM_PORTS
+from engine import NUM_PORTS
 from test_clock import step_to_boundary
 from topenv import run
 from traffic import setup_domains
 
-UNMAPPED = (
-    [0x008, 0x00C, 0x028, 0x02C, 0x03C, 0x054, 0x058, 0x05C, 0x088, 0x08C, 0x0FC]
-    + [regs.domain_cfg(d) + 0xC for d in range(NUM_DOMAINS)]
-    + [0x140, 0x1FC]
-    + [regs.port_mode(p) + offset for p in (0, 7) for offset in (0x14, 0x18, 0x1C)]
-    + [0x300, 0x3FC]
-    + [regs.counter(p, i) for p in (0, 3, 7) for i in (len(COUNTERS), 31)]
-    + [0x800, 0xA00, 0xFFC]
-)
-
-# Snapshot words are left out, because reading PHC_TIME_SEC_LO refreshes them
+# Snapshot words are left out of the reset pass, because reading PHC_TIME_SEC_LO refreshes them
 SNAPSHOT = {regs.PHC_TIME_SEC_LO, regs.PHC_TIME_SEC_HI, regs.PHC_TIME_NS, regs.PHC_TIME_FRAC, regs.FRT_LO, regs.FRT_HI}
+
+# A write to PHC_SLEW_CYCLES starts a slew and reads back as the cycles left, so it has tests of its own
+ROUND_TRIP_SKIP = {regs.PHC_SLEW_CYCLES}
+PDLY_CFGS = {regs.pdly_cfg(port) for port in range(NUM_PORTS)}
+PDLY_INTERVALS = {regs.pdly_interval(port) for port in range(NUM_PORTS)}
+
+
+def of_access(*kinds):
+    return [address for address, access, _, _ in regs.MAP if access in kinds]
+
+
+async def check_all(env, expected, label):
+    for address, value in expected.items():
+        mask = regs.MAPPED[address][2]
+        seen = await env.read(address)
+        if seen & mask != value & mask:
+            env.error(f"{label}: {address:#05x} reads {seen:#x}, expected {value & mask:#x} (field mask {mask:#x})")
 
 
 @cocotb.test()
 async def reset_values(dut):
-    """Every mapped register reads its reset value; unmapped ones give PSLVERR and 0."""
+    """Every mapped register reads its reset value; every unmapped word answers PSLVERR, reads 0 and takes no write."""
 
     async def body(env):
-        for address, access, reset in regs.MAP:
-            if address in SNAPSHOT:
+        for address, access, reset, _ in regs.MAP:
+            if address == regs.PHC_TIME_SEC_LO:
                 continue
             value, slverr, _ = await env.apb.access(address)
             if slverr or value != reset:
                 env.error(f"{address:#05x} ({access}) reads {value:#x} slverr {slverr}, expected {reset:#x}")
-        for address in (regs.PHC_TIME_SEC_HI, regs.PHC_TIME_NS, regs.PHC_TIME_FRAC, regs.FRT_LO, regs.FRT_HI):
-            value, slverr, _ = await env.apb.access(address)
-            if slverr or value:
-                env.error(f"snapshot word {address:#05x} reads {value:#x} slverr {slverr} before any snapshot")
-        for address in UNMAPPED:
-            for write in (False, True):
-                value, slverr, _ = await env.apb.access(address, write=write, data=0xFFFF_FFFF)
-                if not slverr or (not write and value):
-                    kind = "write" if write else "read"
-                    env.error(f"unmapped {kind} of {address:#05x}: data {value:#x} slverr {slverr}")
 
-    await run(dut, body, 201, 20_000)
+        unmapped = regs.unmapped_words()
+        for address in unmapped:
+            value, slverr, _ = await env.apb.access(address)
+            if not slverr or value:
+                env.error(f"unmapped read of {address:#05x}: data {value:#x} slverr {slverr}")
+            _, slverr, _ = await env.apb.access(address, write=True, data=0xFFFF_FFFF)
+            if not slverr:
+                env.error(f"unmapped write of {address:#05x} answered without PSLVERR")
+
+        # Addresses that are not a multiple of 4, next to registers of every kind
+        rng = env.rng
+        for address, access, _, _ in rng.sample(regs.MAP, 40):
+            target = address + rng.randint(1, 3)
+            value, slverr, _ = await env.apb.access(target)
+            if not slverr or value:
+                env.error(f"unaligned read of {target:#05x}: data {value:#x} slverr {slverr}")
+            _, slverr, _ = await env.apb.access(target, write=True, data=0xFFFF_FFFF)
+            if not slverr:
+                env.error(f"unaligned write of {target:#05x} next to a {access} register answered without PSLVERR")
+
+        # None of the refused writes reached a register
+        for address, access, reset, _ in regs.MAP:
+            if address in SNAPSHOT or access == "WO":
+                continue
+            value = await env.read(address)
+            if value != reset:
+                env.error(f"{address:#05x} reads {value:#x} after writes to unmapped addresses, expected {reset:#x}")
+        env.log.info("%d mapped registers, %d unmapped words", len(regs.MAP), len(unmapped))
+
+    await run(dut, body, 201, 40_000)
 
 
 @cocotb.test()
-async def access_types(dut):
-    """RW read back, RO and partial writes refused, WO reads 0, counters clear on write."""
+async def read_write_fields(dut):
+    """Every RW field takes ones, zeros and two random patterns, each read back after all registers are written."""
 
     async def body(env):
         rng = env.rng
-        skip = {regs.PHC_SLEW_CYCLES, regs.PHC_CMD, regs.INT_STATUS}
-        rw = [address for address, access, _ in regs.MAP if access == "RW" and address not in skip]
-        values = {}
-        for address in rw:
-            value = rng.getrandbits(32)
-            if address == regs.PHC_STEP_NS:
-                value %= 1_000_000_000
-            await env.write(address, value)
-            values[address] = value
-        for address in rw:
-            mask = regs.RW_MASK.get(address, 0xFFFF_FFFF)
-            value = await env.read(address)
-            if value & mask != values[address] & mask:
-                env.error(f"{address:#05x} reads {value:#x}, written {values[address]:#x} (field mask {mask:#x})")
+        rw = [address for address in of_access("RW") if address not in ROUND_TRIP_SKIP]
+        plain = [address for address in rw if address not in PDLY_CFGS]
+        first = {address: rng.getrandbits(32) for address in rw}
+        rounds = [
+            {address: 0xFFFF_FFFF for address in rw},
+            {address: 0 for address in rw},
+            first,
+            {address: ~value & 0xFFFF_FFFF for address, value in first.items()},
+        ]
+        for round_index, values in enumerate(rounds):
+            # A requester must not fire during the test, so its interval stays long while it is enabled
+            for address in PDLY_INTERVALS:
+                if values[regs.pdly_cfg((address - 0x304) >> 5)] & regs.PDLY_ENABLE:
+                    values[address] |= 0x8000_0000
+            for address in sorted(PDLY_CFGS):
+                await env.write(address, values[address] & ~regs.PDLY_ENABLE)
+            for address in plain:
+                await env.write(address, values[address])
+            for address in sorted(PDLY_CFGS):
+                await env.write(address, values[address])
+            await check_all(env, values, f"pattern {round_index}")
 
-        for address in rw[::3]:
-            for strb in (0x0, 0x1, 0x7, 0xE, 0x8):
+        for address in sorted(PDLY_CFGS):
+            await env.write(address, 0)
+        values = {address: await env.read(address) for address in rw}
+
+        # Writes with PSTRB other than 0xF are refused and change nothing
+        for address in rw:
+            for strb in rng.sample((0x0, 0x1, 0x3, 0x7, 0xE, 0x8, 0xC), 2):
                 _, slverr, _ = await env.apb.access(address, write=True, data=~values[address], strb=strb)
                 if not slverr:
                     env.error(f"write to {address:#05x} with PSTRB {strb:#x} accepted")
-            mask = regs.RW_MASK.get(address, 0xFFFF_FFFF)
+        await check_all(env, values, "after partial writes")
+
+        # Read-only registers refuse writes; WO and W1C registers read 0
+        for address in of_access("RO"):
+            _, slverr, _ = await env.apb.access(address, write=True, data=0xFFFF_FFFF)
+            if not slverr:
+                env.error(f"write to read-only {address:#05x} accepted")
+        for address in of_access("RO"):
+            if address in SNAPSHOT:
+                continue
             value = await env.read(address)
-            if value & mask != values[address] & mask:
-                env.error(f"{address:#05x} changed by a refused partial write: {value:#x}")
+            if value != regs.MAPPED[address][1]:
+                env.error(f"read-only {address:#05x} reads {value:#x} after a refused write")
+        for address, data in ((regs.PHC_CMD, 0), (regs.INT_STATUS, 0x7)):
+            _, slverr, _ = await env.apb.access(address, write=True, data=data)
+            value, read_error, _ = await env.apb.access(address)
+            if slverr or read_error or value:
+                env.error(f"{address:#05x}: write slverr {slverr}, read slverr {read_error}, reads {value:#x}")
 
-        read_only = [address for address, access, _ in regs.MAP if access == "RO" and address not in SNAPSHOT]
-        for address in read_only:
-            before = await env.read(address)
-            _, slverr, _ = await env.apb.access(address, write=True, data=~before)
-            after = await env.read(address)
-            if not slverr or after != before:
-                env.error(f"read-only {address:#05x}: write slverr {slverr}, {before:#x} became {after:#x}")
+        # Every counter clears on any write without PSLVERR
+        for address in of_access("CNT"):
+            _, slverr, _ = await env.apb.access(address, write=True, data=rng.getrandbits(32))
+            if slverr:
+                env.error(f"clearing write to counter {address:#05x} answered with PSLVERR")
+        for address in of_access("CNT"):
+            value = await env.read(address)
+            if value:
+                env.error(f"counter {address:#05x} reads {value} after a clearing write")
 
-        value, slverr, _ = await env.apb.access(regs.PHC_CMD)
-        if slverr or value:
-            env.error(f"PHC_CMD reads {value:#x} slverr {slverr}")
+        # Back to back, with no idle cycle: a written value is read by the next access
+        for address in rng.sample(plain, 24):
+            mask = regs.MAPPED[address][2]
+            value = rng.getrandbits(32)
+            results = await env.apb.burst([(address, True, value, 0xF), (address, False, 0, 0), (regs.ID, False, 0, 0)])
+            (_, write_error, cycle), (seen, read_error, read_cycle), (ident, _, _) = results
+            env.mirror(address, value, cycle)
+            if write_error or read_error or seen & mask != value & mask or ident != engine.ENGINE_ID:
+                env.error(
+                    f"burst at {address:#05x}: wrote {value:#x} in cycle {cycle}, read {seen:#x} in cycle {read_cycle}, "
+                    f"ID {ident:#x}, slverr {write_error} {read_error}"
+                )
+            # Access, completion and the next setup phase
+            if read_cycle - cycle != 3:
+                env.error(f"burst access cycles {cycle} and {read_cycle} are not three cycles apart")
 
-        for port in range(NUM_PORTS):
-            for index in (0, len(COUNTERS) - 1):
-                _, slverr, _ = await env.apb.access(regs.counter(port, index), write=True, data=0x1234)
-                value = await env.read(regs.counter(port, index))
-                if slverr or value:
-                    env.error(f"counter {port}.{index}: clearing write slverr {slverr}, reads {value:#x}")
-
-    await run(dut, body, 202, 40_000)
+    await run(dut, body, 202, 60_000)
 
 
 @cocotb.test()

@@ -13,6 +13,7 @@ from cocotb.triggers import ClockCycles, Event, FallingEdge, Lock, ReadOnly, Tim
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 import engine
+import pdelay
 import regs
 from engine import (
     BYTE_TIME,
@@ -23,14 +24,17 @@ from engine import (
     SUBNS_MAX,
     SUBNS_TIME,
     WIRE_GAP_BYTES,
+    MASK64,
     Cls,
     Config,
     PhcModel,
+    frt_stamp,
 )
 from frames import FrameSpec, crc, fcs_of, fcs_ok, ptp_message, to_beats
 
 CLOCK_PS = 2352
-RECORD_FIELDS_PTP = tuple(n for n in engine.RECORD_FIELDS if n not in ("handle_gen", "handle_index"))
+# handle_valid is judged by the two-step model, which knows the tracker state
+RECORD_FIELDS_PTP = tuple(n for n in engine.RECORD_FIELDS if n not in ("handle_valid", "handle_gen", "handle_index"))
 
 
 def seed(default: int) -> int:
@@ -78,6 +82,7 @@ class RxFrame:
     age: int | None = None
     at_ready: bool = False
     beats: list = field(default_factory=list)
+    on_start: object = None
 
 
 class MacRx:
@@ -95,8 +100,28 @@ class MacRx:
         self.written = {}
         self.sent = 0
 
-    def send(self, port, frame, lane=0, gap_bytes=0, error_beat=None, age=None, at_ready=False, first_beat=None):
-        """Queue a frame; its SOF crosses when the wire allows, gap_bytes later."""
+    def earliest(self, port):
+        """Earliest SOF time that send(sof_time=...) accepts on a port."""
+        return max(self.wire_free[port], ((self.env.cycle or 0) + 2) * CYCLE_TIME)
+
+    def send(
+        self,
+        port,
+        frame,
+        lane=0,
+        gap_bytes=0,
+        error_beat=None,
+        age=None,
+        at_ready=False,
+        first_beat=None,
+        sof_time=None,
+        late=False,
+    ):
+        """Queue a frame; its SOF crosses when the wire allows, gap_bytes later, or exactly at sof_time.
+
+        With late set, sof_time may lie in the past, as for a frame handed over by a link model once its last
+        beat has left the far end, and a start a little before the wire is free is moved to that time.
+        """
         env = self.env
         item = RxFrame(port, bytes(frame), lane, error_beat, age=age, at_ready=at_ready)
         item.beats = to_beats(item.frame, lane)
@@ -114,16 +139,27 @@ class MacRx:
             self.queue[port].append(item)
             return item
         now = ((env.cycle or 0) + 2) * CYCLE_TIME
-        start = max(self.wire_free[port], now) + gap_bytes * BYTE_TIME + env.rng.randrange(SUBNS_TIME * 64)
+        if sof_time is not None and late:
+            start = max(sof_time, self.wire_free[port])
+        elif sof_time is not None:
+            if sof_time < max(self.wire_free[port], now):
+                raise TestFailure(f"port {port}: SOF time {sof_time} is taken or past")
+            start = sof_time
+        else:
+            start = max(self.wire_free[port], now) + gap_bytes * BYTE_TIME + env.rng.randrange(SUBNS_TIME * 64)
         self.wire_free[port] = start + (len(frame) + WIRE_GAP_BYTES) * BYTE_TIME
         item.sof_time = start
         item.tag_cycle = start // CYCLE_TIME
-        item.subns = (start - item.tag_cycle * CYCLE_TIME) // SUBNS_TIME
+        item.subns = int((start - item.tag_cycle * CYCLE_TIME) // SUBNS_TIME)
         low, high = self.delay
-        item.delivery = max(item.tag_cycle + env.rng.randint(low, high), self.last_delivery[port] + 1)
+        item.delivery = max(item.tag_cycle + env.rng.randint(low, high), self.last_delivery[port] + 1, (env.cycle or 0) + 1)
+        if late and item.delivery - item.tag_cycle > 15:
+            raise TestFailure(f"port {port}: frame handed to the MAC {item.delivery - item.tag_cycle} cycles after its SOF")
         if age is not None:
             item.delivery = max(item.delivery, item.tag_cycle + age)
             item.tag_cycle = item.delivery - age
+            # Frames behind one handed over late start after it on the wire, so that their own tags stay young
+            self.wire_free[port] = max(self.wire_free[port], (item.delivery + len(item.beats)) * CYCLE_TIME)
         self.last_delivery[port] = item.delivery + len(item.beats)
         self.queue[port].append(item)
         return item
@@ -162,6 +198,9 @@ class MacRx:
                         self.active[port] = item
                         self.position[port] = 0
                         self.env.sb.rx_started(item, n)
+                        self.env.pdelay_received(item, n)
+                        if item.on_start is not None:
+                            item.on_start(item, n)
                         self.sent += 1
             if item is None:
                 continue
@@ -218,6 +257,8 @@ class MacTx:
         self.grants = [dict() for _ in range(NUM_PORTS)]
         self.bucket = [0] * NUM_PORTS
         self.withhold = 0.0
+        self.blocked = 0
+        self.withheld = None
         self.frame = [None] * NUM_PORTS
         self.last_cross = [None] * NUM_PORTS
         self.sof_log = [[] for _ in range(NUM_PORTS)]
@@ -243,6 +284,8 @@ class MacTx:
             for port in range(NUM_PORTS):
                 self.bucket[port] = max(0, self.bucket[port] - CYCLE_TIME)
                 if self.bucket[port] > 2 * 8 * BYTE_TIME:
+                    continue
+                if self.blocked >> port & 1 or (self.withheld is not None and self.withheld(port, n)):
                     continue
                 if self.lockstep:
                     if withheld:
@@ -313,7 +356,10 @@ class MacTx:
                 self.frame[port] = None
                 self.last_cross[port] = (current.cross, len(current.data))
                 self.sof_log[port].append((current.slot, current.subns, current.slack, len(current.data)))
-                env.sb.tx_frame(current)
+                if env.pdelay.ports[port].claims(bytes(current.data)):
+                    env.pdelay_sent(current)
+                else:
+                    env.sb.tx_frame(current)
         for port in range(NUM_PORTS):
             for stale in [cycle for cycle in self.grants[port] if cycle < n - self.rl]:
                 del self.grants[port][stale]
@@ -433,6 +479,7 @@ class Fabric:
             if record is None or record.action == engine.DISCARD:
                 continue
             mask = self.route(port, record, data) if self.route else self.routes.get(port, 0)
+            record.dest_mask = mask
             for dest in range(NUM_PORTS):
                 if mask >> dest & 1:
                     self.push(dest, data, record, (raw << NUM_PORTS) | mask, generation)
@@ -535,48 +582,109 @@ class Apb:
     def __init__(self, env):
         self.env = env
         self.lock = Lock()
+        self.accesses = 0
+        self.missing_wait = []
+        self.late = []
         dut = env.dut
         for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pstrb", "pprot"):
             getattr(dut, name).value = 0
 
     async def access(self, address, write=False, data=0, strb=0xF, limit=64, at=None):
-        """One APB4 transfer, optionally with its access phase in cycle at; returns (read data, slverr, access cycle)."""
+        """One APB4 transfer, optionally with its access cycle at; returns (read data, slverr, access cycle)."""
         dut = self.env.dut
         async with self.lock:
             await FallingEdge(dut.clk)
             if at is not None:
-                await Timer(1, "ps")
-                while self.env.cycle is None or self.env.cycle < at - 1:
-                    await FallingEdge(dut.clk)
-                    await Timer(1, "ps")
-                if self.env.cycle != at - 1:
-                    raise TestFailure(f"APB access for cycle {at} asked for too late (now {self.env.cycle})")
-            dut.psel.value = 1
-            dut.penable.value = 0
-            dut.pwrite.value = int(write)
-            dut.paddr.value = address
-            dut.pwdata.value = data & 0xFFFF_FFFF
-            dut.pstrb.value = strb if write else 0
-            dut.pprot.value = self.env.rng.randrange(8)
-            await FallingEdge(dut.clk)
-            dut.penable.value = 1
-            for _ in range(limit):
-                await ReadOnly()
-                ready = resolved(dut.pready)
-                if ready:
-                    rdata = resolved(dut.prdata)
-                    slverr = resolved(dut.pslverr)
-                    cycle = self.env.cycle
-                    break
-                await FallingEdge(dut.clk)
-            else:
-                raise TestFailure(f"APB access to {address:#05x} not completed in {limit} cycles")
+                await self._wait_for(at - 1)
+            result = await self._transfer(address, write, data, strb, limit)
             await FallingEdge(dut.clk)
             dut.psel.value = 0
             dut.penable.value = 0
+        return result
+
+    async def burst(self, transfers, limit=64):
+        """Transfers (address, write, data, strb) back to back, each setup phase in the cycle after the last completed."""
+        dut = self.env.dut
+        results = []
+        async with self.lock:
+            await FallingEdge(dut.clk)
+            for index, (address, write, data, strb) in enumerate(transfers):
+                if index:
+                    await FallingEdge(dut.clk)
+                results.append(await self._transfer(address, write, data, strb, limit))
+            await FallingEdge(dut.clk)
+            dut.psel.value = 0
+            dut.penable.value = 0
+        return results
+
+    async def _wait_for(self, cycle):
+        dut = self.env.dut
+        await Timer(1, "ps")
+        while self.env.cycle is None or self.env.cycle < cycle:
+            await FallingEdge(dut.clk)
+            await Timer(1, "ps")
+        if self.env.cycle != cycle:
+            raise TestFailure(f"APB access for cycle {cycle + 1} asked for too late (now {self.env.cycle})")
+
+    async def _transfer(self, address, write, data, strb, limit):
+        """Setup phase from the current falling edge, then the access phase until pready."""
+        env = self.env
+        dut = env.dut
+        dut.psel.value = 1
+        dut.penable.value = 0
+        dut.pwrite.value = int(write)
+        dut.paddr.value = address
+        dut.pwdata.value = data & 0xFFFF_FFFF
+        dut.pstrb.value = strb if write else 0
+        dut.pprot.value = env.rng.randrange(8)
+        await FallingEdge(dut.clk)
+        dut.penable.value = 1
+
+        # The access cycle is the first cycle of the access phase in which the engine is ready, so that an access
+        # held over a reset counts from cycle 0.
+        access = None
+        for _ in range(limit):
+            await ReadOnly()
+            ready = resolved(dut.pready)
+            cycle = env.cycle
+            if ready is None:
+                raise TestFailure(f"APB access to {address:#05x}: pready unknown in cycle {cycle}")
+            if cycle is not None and access is None:
+                access = cycle
+                if ready:
+                    self.missing_wait.append((address, cycle))
+                    break
+            elif access is not None:
+                if ready:
+                    break
+                self.late.append((address, access, cycle))
+            await FallingEdge(dut.clk)
+        else:
+            raise TestFailure(f"APB access to {address:#05x} not completed in {limit} cycles")
+        rdata = resolved(dut.prdata)
+        slverr = resolved(dut.pslverr)
+        self.accesses += 1
         if rdata is None or slverr is None:
             raise TestFailure(f"APB access to {address:#05x}: unknown prdata or pslverr")
-        return rdata, slverr, cycle
+        return rdata, slverr, access
+
+    def check(self):
+        """Report accesses that completed without, or later than, the one wait state."""
+        env = self.env
+        if self.missing_wait:
+            address, cycle = self.missing_wait[0]
+            env.error(
+                f"{len(self.missing_wait)} of {self.accesses} APB accesses completed without the wait state, "
+                f"first to {address:#05x} with pready high in its access cycle {cycle}"
+            )
+        if self.late:
+            address, access, cycle = self.late[0]
+            env.error(
+                f"{len(self.late)} APB wait cycles beyond the one wait state, first to {address:#05x} "
+                f"with pready low in cycle {cycle} after access cycle {access}"
+            )
+        self.missing_wait.clear()
+        self.late.clear()
 
 
 # Scoreboard
@@ -610,11 +718,13 @@ class Scoreboard:
         self.forwarded = 0
         self.checked = [defaultdict(int) for _ in range(NUM_PORTS)]
         self.corrections = []
+        self.two_step = engine.TwoStep()
 
     def flush(self):
         for port in range(NUM_PORTS):
             self.rx[port].clear()
             self.tx[port].clear()
+        self.two_step.reset()
 
     def idle(self):
         return not any(self.rx) and not any(self.tx)
@@ -661,6 +771,7 @@ class Scoreboard:
                 self.forwarded += 1
                 self.checked[port][Cls(expected.cls).name] += 1
                 self.ingress_checked(port, head, expected)
+                self.two_step_ingress(port, head, expected, record)
                 return record
             if port in self.allow_overflow and record.cls == Cls.OVERFLOW and head.item.frame.startswith(data):
                 queue.popleft()
@@ -686,15 +797,27 @@ class Scoreboard:
         env.error(f"port {port}: unexpected fabric frame {data.hex()}")
         return None
 
+    def two_step_ingress(self, port, head, expected, record):
+        """Tracker answer in the record of a whole frame."""
+        env = self.env
+        problems = self.two_step.ingress(port, head.item.frame, expected.cls, record, env.cfg, head.first_cycle, env.cycle or 0)
+        for problem in problems:
+            env.error(f"port {port}: ingress record: {problem}")
+
+    def egress_expected(self, port, head, eg_stamp):
+        """Expected MAC frame of a fabric frame, with the slot its Follow_Up copy would read now."""
+        return engine.egress(head.frame, head.record, port, eg_stamp, self.two_step.slot(port, head.record))
+
+    def follow_up_dropped(self, port, head, expected):
+        self.env.count(port, expected.counts)
+        self.checked[port][expected.action] += 1
+        self.two_step.launched(port, head.record, expected, self.env.cycle or 0)
+
     def empty_slot(self, port, n):
         self.env.error(f"port {port} cycle {n}: granted slot inside a frame left empty")
 
     def record_problems(self, seen, expected):
-        if expected.cls == Cls.PTP:
-            names = [n for n in RECORD_FIELDS_PTP if n != "stamp" or expected.stamp_valid]
-        else:
-            names = list(engine.RECORD_FIELDS_OTHER)
-        return engine.record_diff(seen, expected, names)
+        return engine.record_diff(seen, expected, engine.specified_fields(expected, RECORD_FIELDS_PTP))
 
     def fabric_sent(self, port, data, record):
         env = self.env
@@ -708,12 +831,16 @@ class Scoreboard:
         eg_stamp = engine.egress_stamp(frame.slot, frame.subns, env.cfg.ports[port])
         while queue:
             head = queue.popleft()
-            expected = engine.egress(head.frame, head.record, port, eg_stamp)
-            if data == expected.frame:
+            expected = self.egress_expected(port, head, eg_stamp)
+            if expected.action != engine.DROP and data == expected.frame:
                 break
             if env.link_was_down(port, head.sent_cycle):
                 self.discarded[port] += 1
                 env.count(port, {"tx_link_down_discard": 1})
+                self.two_step.discarded(port, head.record, env.cycle or 0)
+                continue
+            if expected.action == engine.DROP:
+                self.follow_up_dropped(port, head, expected)
                 continue
             env.error(describe_mismatch(port, frame, data, expected, head))
             return
@@ -722,6 +849,7 @@ class Scoreboard:
             return
         env.count(port, expected.counts)
         self.checked[port][expected.action] += 1
+        self.two_step.launched(port, head.record, expected, env.cycle or 0)
         if expected.action != engine.POISON and fcs_ok(head.frame) and not fcs_ok(data):
             env.error(f"port {port}: frame fails the FCS check")
         if expected.action in (engine.CORRECT,):
@@ -731,9 +859,13 @@ class Scoreboard:
     def finish_discards(self):
         for port in range(NUM_PORTS):
             while self.tx[port] and self.env.link_was_down(port, self.tx[port][0].sent_cycle):
-                self.tx[port].popleft()
+                head = self.tx[port].popleft()
                 self.discarded[port] += 1
                 self.env.count(port, {"tx_link_down_discard": 1})
+                self.two_step.discarded(port, head.record, self.env.cycle or 0)
+            while self.tx[port] and self.egress_expected(port, self.tx[port][0], 0).action == engine.DROP:
+                head = self.tx[port].popleft()
+                self.follow_up_dropped(port, head, self.egress_expected(port, head, 0))
             if port in self.allow_overflow:
                 while self.rx[port]:
                     self.rx[port].popleft()
@@ -792,6 +924,9 @@ class TopEnv:
         self.step_ns = 0
         self.slew_word = 0
         self.reset_count = 0
+        self.pdelay = pdelay.PeerDelay(NUM_PORTS, READY_LATENCY, self.error)
+        self.latency_history = [{"rx": [(-1, 0)], "tx": [(-1, 0)]} for _ in range(NUM_PORTS)]
+        self.generated_listeners = []
 
     # Bring-up
 
@@ -897,6 +1032,43 @@ class TopEnv:
         self.phc = PhcModel(self.mac_tx.rl)
         self.cfg = Config()
         self.step_sec = self.step_ns = self.slew_word = 0
+        self.pdelay = pdelay.PeerDelay(NUM_PORTS, READY_LATENCY, self.error)
+        self.latency_history = [{"rx": [(-1, 0)], "tx": [(-1, 0)]} for _ in range(NUM_PORTS)]
+
+    def latencies(self, port, kind, first, last):
+        """Values of RX_LATENCY or TX_LATENCY that can be in force between cycles first and last."""
+        history = self.latency_history[port][kind]
+        values = []
+        for index, (cycle, value) in enumerate(history):
+            following = history[index + 1][0] if index + 1 < len(history) else None
+            if cycle <= last and (following is None or following > first) and value not in values:
+                values.append(value)
+        return values
+
+    def pdelay_received(self, item, n):
+        """A frame starts on a receive port; its stamp as t2 or t4 leaves out the asymmetry."""
+        port = item.port
+        if item.error_beat is not None or not any(mode & 1 for mode in self.pdelay.ports[port].modes(n - 1, n + 400)):
+            return
+        cls, _ = engine.classify(item.frame, False, self.cfg)
+        if cls not in (Cls.PTP, Cls.UNKNOWN_DOMAIN):
+            return
+        stamps = None
+        if n - item.tag_cycle <= 15:
+            base = frt_stamp(item.tag_cycle) + (item.subns << 8)
+            stamps = [(base - latency) & MASK64 for latency in self.latencies(port, "rx", n - 1, n + len(item.beats) + 64)]
+        self.pdelay.ports[port].received(item.frame, n, stamps, len(item.beats), port in self.sb.allow_overflow, self.error)
+
+    def pdelay_sent(self, frame):
+        """A frame the engine generated left on a transmit port."""
+        port = frame.port
+        base = frt_stamp(frame.slot) + (frame.subns << 8)
+        latencies = self.latencies(port, "tx", frame.slot - self.mac_tx.rl - 64, frame.slot)
+        stamps = [(base + latency) & MASK64 for latency in latencies]
+        self.pdelay.ports[port].sent(bytes(frame.data), frame.slot, stamps, self.error)
+        self.tx_done += 1
+        for listener in self.generated_listeners:
+            listener(frame)
 
     def sample_misc(self, n):
         dut = self.dut
@@ -964,6 +1136,7 @@ class TopEnv:
         return cycle
 
     def mirror(self, address, value, cycle):
+        self.pdelay.write(address, value, cycle)
         cfg = self.cfg
         if 0x100 <= address < 0x300:
             self.cfg = cfg = copy.deepcopy(cfg)
@@ -986,8 +1159,10 @@ class TopEnv:
                 port.two_step_responder = bool(value & 2)
             elif offset == 0x4:
                 port.rx_latency = value
+                self.latency_history[(address - 0x200) >> 5]["rx"].append((cycle + 1, value))
             elif offset == 0x8:
                 port.tx_latency = value
+                self.latency_history[(address - 0x200) >> 5]["tx"].append((cycle + 1, value))
             elif offset == 0xC:
                 port.asymmetry = value - (1 << 32) if value >> 31 else value
             elif offset == 0x10:
@@ -995,8 +1170,9 @@ class TopEnv:
         elif 0x400 <= address < 0x800:
             port = (address - 0x400) >> 7
             index = (address & 0x7F) >> 2
-            if index < len(COUNTERS):
-                self.expected_counts[port][COUNTERS[index]] = 0
+            if index < len(regs.COUNTERS):
+                self.expected_counts[port][regs.COUNTERS[index]] = 0
+                self.pdelay.ports[port].counts[regs.COUNTERS[index]] = 0
         elif address == regs.PHC_FREQ:
             self.phc.write_freq(cycle, value)
         elif address == regs.PHC_SLEW_WORD:
@@ -1025,18 +1201,22 @@ class TopEnv:
         await self.write(regs.link_delay(port), link_delay)
 
     async def check_counters(self, ports=range(NUM_PORTS), skip=()):
+        """Counters the scoreboard and the peer-delay model predict; those the model cannot judge are skipped."""
+        for model in self.pdelay.ports:
+            model.settle(self.cycle, self.error)
         for port in ports:
-            for index, name in enumerate(COUNTERS):
-                if name in skip:
+            unsure = self.pdelay.ports[port].uncertain
+            for name in COUNTERS + regs.PDELAY_COUNTERS:
+                if name in skip or name in unsure:
                     continue
-                value = await self.read(regs.counter(port, index))
-                expected = self.expected_counts[port][name]
+                value = await self.read(regs.counter(port, name))
+                expected = self.expected_counts[port][name] + self.pdelay.ports[port].counts[name]
                 if value != expected:
                     self.error(f"port {port}: counter {name} reads {value}, expected {expected}")
 
     async def clear_counters(self, ports=range(NUM_PORTS)):
         for port in ports:
-            for index in range(len(COUNTERS)):
+            for index in range(len(regs.COUNTERS)):
                 await self.write(regs.counter(port, index), 0)
 
     # Traffic
@@ -1080,7 +1260,13 @@ class TopEnv:
         await ClockCycles(self.dut.clk, count)
 
     def idle(self):
-        return self.mac_rx.idle() and self.fabric.idle() and self.sb.idle() and not any(self.mac_tx.frame)
+        return (
+            self.mac_rx.idle()
+            and self.fabric.idle()
+            and self.sb.idle()
+            and not any(self.mac_tx.frame)
+            and self.pdelay.idle()
+        )
 
     async def drain(self, limit=20000, settle=None):
         """Run until every queued frame has come out, then a quiet period."""
@@ -1100,13 +1286,15 @@ class TopEnv:
         else:
             raise TestFailure(
                 f"traffic did not drain in {limit} cycles: receive pending {[len(q) for q in self.sb.rx]}, "
-                f"transmit pending {[len(q) for q in self.sb.tx]}, fabric idle {self.fabric.idle()}"
+                f"transmit pending {[len(q) for q in self.sb.tx]}, fabric idle {self.fabric.idle()}, "
+                f"Pdelay answers pending {[len(model.waiting()) + len(model.follow) for model in self.pdelay.ports]}"
             )
         await ClockCycles(self.dut.clk, settle)
         if not self.idle():
             raise TestFailure("traffic appeared after the engine went quiet")
 
     def finish(self):
+        self.apb.check()
         if self.errors:
             raise TestFailure(f"{len(self.errors)} errors, first: {self.errors[0]}")
 
