@@ -91,6 +91,7 @@ module gi_fifo #(
     logic read_issue;
     logic bypass;
     logic ram_write;
+    logic ram_enable;
 
     // Stage entries plus the read in flight, after this cycle's pop
     assign committed      = stage_count + 2'(read_pending) - 2'(pop_accept);
@@ -101,12 +102,17 @@ module gi_fifo #(
     assign bypass         = push_accept && room_after_pop && (ram_count == '0);
     assign ram_write      = push_accept && !bypass;
 
+    // We write wdata into the slot at wr_ptr in every cycle and let only ram_write advance the
+    // pointer. The slot is free, because the output stage keeps two entries out of the RAM, so the
+    // late push decision stays off the write enable of every word.
+    assign ram_enable     = 1'b1;
+
     gi_ram_1r1w #(
       .T    (T),
       .Depth(Depth)
     ) u_ram (
       .clk  (clk),
-      .we   (ram_write),
+      .we   (ram_enable),
       .waddr(wr_ptr),
       .wdata(wdata),
       .raddr(rd_ptr),
@@ -167,9 +173,13 @@ module gi_fifo #(
     assert property (@(posedge clk) disable iff (!rst_n)
                      (ram_count != '0) |-> (32'(stage_count) + 32'(read_pending) == StageDepth));
 
+    // The slot at wr_ptr holds no entry, so the write in every cycle overwrites nothing
+    a_write_slot_free :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(ram_count) < Depth);
+
     // The register file macros leave a read of the word being written undefined
     a_no_read_of_write :
-    assert property (@(posedge clk) disable iff (!rst_n) ram_write && read_issue |-> wr_ptr != rd_ptr);
+    assert property (@(posedge clk) disable iff (!rst_n) ram_enable && read_issue |-> wr_ptr != rd_ptr);
 `endif
 
   end
