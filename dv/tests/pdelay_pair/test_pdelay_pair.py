@@ -94,6 +94,10 @@ class SideEnv(TopEnv):
         self.clock = clock
         self.first_edge = None
 
+    def watch_handover(self, n):
+        """The pair has no fabric, so no frame is handed over on fab_tx."""
+        return
+
     async def start(self):
         dut = self.dut
         dut.clk.value = 0

@@ -37,12 +37,16 @@ from frames import (
     walk,
     with_fcs,
 )
-from topenv import CLOCK_PS, RxFrame, Scoreboard, TopEnv, describe_mismatch, seed
+from topenv import CLOCK_PS, RECORD_FIELDS_PTP, RxFrame, Scoreboard, TopEnv, describe_mismatch, seed
+from tracker import COUNTERS as TRACKER_COUNTERS
 from traffic import DOMAINS, ppm_rate
 
 UNKNOWN_DOMAIN = 200
 ONE_STEP_TYPES = (SYNC, DELAY_REQ, PDELAY_REQ, PDELAY_RESP)
 TWO_STEP_CASES = ((SYNC, TWO_STEP_FLAG), (PDELAY_RESP, TWO_STEP_FLAG), (FOLLOW_UP, 0), (PDELAY_RESP_FOLLOW_UP, 0))
+EITHER = ("tx_link_down_discard", "tx_follow_up_dropped")
+# Cycles from a Pdelay frame's first beat within which a PORT_MODE write may still reach it
+PDELAY_MARGIN = 2048
 GENERAL_TYPES = (ANNOUNCE, DELAY_RESP, SIGNALING, MANAGEMENT)
 MAX_FRAME = 1522
 JUMBO_FRAME = 9600
@@ -119,20 +123,25 @@ class Maker:
         self.env = env
         self.rng = env.rng
 
-    def message(self, port, msg, domain=0, cf=0, flags=0, body_len=None, length=None, version=2, high=0, minor=0):
+    def message(
+        self, port, msg, domain=0, cf=0, flags=0, body_len=None, length=None, version=2, high=0, minor=0, seq_id=None, source=None
+    ):
         ptp = ptp_message(
             msg,
-            seq_id=self.env.next_sequence(),
+            seq_id=self.env.next_sequence() if seq_id is None else seq_id,
             domain=domain,
             flags=flags,
             cf=cf,
-            src_port_id=(0x0200_0000_0000_0000 << 16) | (port << 8) | self.rng.randrange(256),
+            src_port_id=self.source(port) if source is None else source,
             version=version,
             length=length,
             body_len=body_len,
             fill=self.rng.randrange(256),
         )
         return bytes([ptp[0] | (high << 4), ptp[1] | (minor << 4)]) + ptp[2:]
+
+    def source(self, port):
+        return (0x0200_0000_0000_0000 << 16) | (port << 8) | self.rng.randrange(256)
 
     def frame(
         self,
@@ -158,7 +167,7 @@ class Maker:
         if size is not None:
             body_len = max(minimum, size - overhead(udp, vlans, ihl) - PTP_HEADER_LEN)
         length = PTP_HEADER_LEN + max(minimum, body_len - spare)
-        message_fields = {key: fields.pop(key) for key in ("version", "high", "minor", "length") if key in fields}
+        message_fields = {key: fields.pop(key) for key in ("version", "high", "minor", "length", "seq_id", "source") if key in fields}
         length = message_fields.pop("length", length)
         if "ihl_field" in fields:
             fields["ihl"] = fields.pop("ihl_field")
@@ -205,9 +214,10 @@ class Maker:
         payload = self.env.sequence.to_bytes(4, "big") + bytes(self.rng.randrange(256) for _ in range(max(0, size - 22)))
         return FrameSpec(payload=payload, ethertype=self.rng.choice((0x88B5, 0x0806, 0x86DD, 0x88F8))).build()
 
-    def mixed(self, port, jumbo=0.005):
-        """(frame, lane, error beat, age, kind) from the soak mix."""
+    def mixed(self, port, jumbo=0.005, pdelay_req=True):
+        """(frame, lane, error beat, age, kind) from the soak mix; without pdelay_req no Pdelay_Req reaches the engine whole."""
         rng = self.rng
+        one_step_types = ONE_STEP_TYPES if pdelay_req else tuple(msg for msg in ONE_STEP_TYPES if msg != PDELAY_REQ)
         udp, vlans, ihl, lane, size, tpids = self.shape(jumbo)
         shape = dict(udp=udp, vlans=vlans, ihl=ihl, size=size, tpids=tpids)
         domain = rng.choice(DOMAINS)
@@ -220,7 +230,7 @@ class Maker:
         error_beat = None
         age = None
         if pick < 0.42:
-            msg = rng.choice(ONE_STEP_TYPES)
+            msg = rng.choice(one_step_types)
             if msg in (SYNC, PDELAY_RESP):
                 flags &= ~TWO_STEP_FLAG
             elif rng.random() < 0.2:
@@ -236,7 +246,7 @@ class Maker:
             frame = self.frame(port, msg, domain=domain, cf=cf, flags=flags, udp_port=UDP_GENERAL, **shape)
             kind = "general"
         elif pick < 0.67:
-            msg = rng.choice(ONE_STEP_TYPES + GENERAL_TYPES)
+            msg = rng.choice(one_step_types + GENERAL_TYPES)
             frame = self.frame(port, msg, domain=UNKNOWN_DOMAIN, cf=cf, **shape)
             kind = "unknown domain"
         elif pick < 0.75:
@@ -338,18 +348,23 @@ class EdgeRandom(random.Random):
         return super().randint(a, b)
 
 
-def mixed_configs(configs, port, limit=1024):
-    """Configurations that take each register feeding a record from any of configs."""
+# Registers feeding the record, in groups with the record fields that each group decides; the rates are matched alone
+REGISTER_GROUPS = (
+    ("domain", ("valid", "number"), ("cls", "domain_idx")),
+    ("port", ("rx_latency", "asymmetry"), ("stamp",)),
+    ("port", ("p2p", "link_delay"), ("link_delay", "action")),
+)
+
+
+def mixed_configs(configs, port, group, names, limit=1024):
+    """Configurations that take each register of one group from any of configs, and the others from the first."""
     choices = []
-    for name in ("p2p", "rx_latency", "asymmetry", "link_delay"):
-        values = sorted({getattr(cfg.ports[port], name) for cfg in configs})
-        if len(values) > 1:
-            choices.append(("port", port, name, values))
-    for index in range(NUM_DOMAINS):
-        for name in ("valid", "number", "rr"):
-            values = sorted({getattr(cfg.domains[index], name) for cfg in configs})
+    for index in range(NUM_DOMAINS) if group == "domain" else (port,):
+        for name in names:
+            targets = [cfg.domains[index] if group == "domain" else cfg.ports[index] for cfg in configs]
+            values = sorted({getattr(target, name) for target in targets})
             if len(values) > 1:
-                choices.append(("domain", index, name, values))
+                choices.append((index, name, values))
     total = 1
     for *_, values in choices:
         total *= len(values)
@@ -357,23 +372,59 @@ def mixed_configs(configs, port, limit=1024):
         return
     for combo in itertools.product(*[values for *_, values in choices]):
         cfg = copy.deepcopy(configs[0])
-        for (group, index, name, _), value in zip(choices, combo):
-            target = cfg.ports[index] if group == "port" else cfg.domains[index]
-            setattr(target, name, value)
+        for (index, name, _), value in zip(choices, combo):
+            setattr(cfg.domains[index] if group == "domain" else cfg.ports[index], name, value)
         yield cfg
 
 
 class StressScoreboard(Scoreboard):
     """Scoreboard that accepts the old or the new value of a register written while a frame passes."""
 
+    def __init__(self, env):
+        super().__init__(env)
+        self.matched_cfg = None
+        self.either = [0] * NUM_PORTS
+        self.maybe_requests = {"alloc": 0, "lookup": 0}
+
+    def flush(self):
+        super().flush()
+        self.two_step.set_age_limit(0)
+        self.two_step.tracker.counts = dict.fromkeys(TRACKER_COUNTERS, 0)
+        self.either = [0] * NUM_PORTS
+        self.maybe_requests = {"alloc": 0, "lookup": 0}
+
+    def fabric_received(self, port, data, raw):
+        if port not in self.allow_overflow:
+            return super().fabric_received(port, data, raw)
+        before = list(self.rx[port])
+        record = super().fabric_received(port, data, raw)
+        lost = before[: len(before) - len(self.rx[port])]
+        if lost and record is not None and record.cls != Cls.OVERFLOW:
+            lost.pop()
+        for head in lost:
+            self.overflow_lost(port, head.item.frame)
+        return record
+
+    def overflow_lost(self, port, frame):
+        """A frame cut or dropped by the ingress FIFO may or may not have made its tracker request."""
+        info = walk(frame[:-4] if len(frame) >= 4 else b"")
+        request = engine.tracker_request(info, Cls.PTP, port, self.env.cfg.ports[port])
+        if request is not None:
+            self.maybe_requests[request[0]] += 1
+
     def judge_record(self, port, head, record):
         expected = self.match(port, head, record)
         if expected is None:
             expected = head.result
+            self.matched_cfg = None
             problems = self.record_problems(record, expected.record)
+            env = self.env
+            changes = [env.history_cycle[version] for version in sorted(env.history) if version >= head.cfg_version]
             self.env.error(
                 f"port {port}: ingress record differs from every register value the frame may see: "
                 + "; ".join(problems)
+                + f"\n  tag cycle {head.item.tag_cycle}, first beat in cycle {head.first_cycle}, record in cycle {env.cycle}, "
+                + f"registers in force from cycles {changes}"
                 + f"\n  frame {head.item.frame.hex()}"
             )
         return expected
@@ -391,22 +442,137 @@ class StressScoreboard(Scoreboard):
 
         def attempt(cfg):
             result = engine.ingress(item.frame, port, item.error_beat is not None, item.age, item.tag_cycle, item.subns, cfg)
-            return None if self.record_problems(record, result.record) else result
+            if self.record_problems(record, result.record):
+                return None
+            self.matched_cfg = cfg
+            return result
 
         for cfg in configs:
             result = attempt(cfg)
             if result is not None:
                 return result
         if len(configs) > 1:
-            for cfg in mixed_configs(configs, port):
-                result = attempt(cfg)
-                if result is not None:
-                    return result
+            return self.match_groups(port, head, record, configs)
         return None
+
+    def match_groups(self, port, head, record, configs):
+        """Each group of registers may have been read before or after another write, so each is matched alone."""
+        item = head.item
+        found = []
+        for group, names, decided in REGISTER_GROUPS:
+            for cfg in mixed_configs(configs, port, group, names):
+                result = engine.ingress(item.frame, port, item.error_beat is not None, item.age, item.tag_cycle, item.subns, cfg)
+                fields = [name for name in engine.specified_fields(result.record) if name in decided]
+                if not engine.record_diff(record, result.record, fields):
+                    found.append((cfg, result))
+                    break
+            else:
+                return None
+        (cfg, result), _, (link_cfg, _) = found
+        if not self.unrelated_agree(record, result.record):
+            return None
+
+        # Each half of a rate ratio is a register of its own
+        if "rr" in engine.specified_fields(result.record):
+            rates = {other.domains[result.record.domain_idx].rr for other in configs}
+            if record.rr not in {(high & ~0xFFFF_FFFF) | (low & 0xFFFF_FFFF) for high in rates for low in rates}:
+                return None
+        self.matched_cfg = copy.deepcopy(cfg)
+        self.matched_cfg.ports[port].p2p = link_cfg.ports[port].p2p
+        return result
+
+    @staticmethod
+    def unrelated_agree(seen, expected):
+        """True when the fields that no register decides agree."""
+        decided = {name for _, _, fields in REGISTER_GROUPS for name in fields} | {"rr"}
+        names = [name for name in engine.specified_fields(expected, RECORD_FIELDS_PTP) if name not in decided]
+        return not engine.record_diff(seen, expected, names)
+
+    def two_step_ingress(self, port, head, expected, record):
+        # The tracker request depends on PORT_MODE.p2p, so it is judged with the registers the record matched
+        env = self.env
+        cfg = self.matched_cfg or env.cfg
+        problems = self.two_step.ingress(port, head.item.frame, expected.cls, record, cfg, head.first_cycle, env.cycle or 0)
+        for problem in problems:
+            env.error(f"port {port}: ingress record: {problem}")
 
     def fabric_sent(self, port, data, record):
         super().fabric_sent(port, data, record)
         self.tx[port][-1].cfg_version = self.env.cfg_version
+
+    # Two-step copies
+
+    def residences(self, port, record):
+        """Residences a Follow_Up copy may read on a port, None for a miss."""
+        two_step = self.two_step
+        value = two_step.slot(port, record)
+        if value is None:
+            return [None]
+        entry = record.tracked
+        slot = entry.slots[port]
+        values = list(getattr(slot, "alternatives", [value]))
+        if getattr(slot, "maybe_empty", False) or two_step.tracker.may_age(entry, self.env.cycle or 0):
+            values.append(None)
+        return values
+
+    def candidates(self, port, head, frame=None):
+        """Expected egress results for every TX_LATENCY in force and every residence the copy may read."""
+        env = self.env
+        configs = env.configs_since(getattr(head, "cfg_version", env.cfg_version))
+        latencies = sorted({cfg.ports[port].tx_latency for cfg in configs}) if frame else [0]
+        out = []
+        for latency in latencies:
+            eg_stamp = (engine.frt_stamp(frame.slot) + (frame.subns << 8) + latency) & MASK64 if frame else 0
+            for residence in self.residences(port, head.record):
+                out.append(engine.egress(head.frame, head.record, port, eg_stamp, residence))
+        return out
+
+    def sync_launched(self, port, head, options, expected):
+        """A two-step Sync copy left; each TX_LATENCY in force may have given its slot another residence."""
+        cycle = self.env.cycle or 0
+        stamps = [option.stamp for option in options if option.action == expected.action]
+        values = sorted({stamp for stamp in stamps if stamp is not None})
+        chosen = next((option for option in options if option.stamp is not None), expected)
+        self.two_step.launched(port, head.record, chosen, cycle)
+        entry = getattr(head.record, "tracked", None)
+        if entry is not None and values:
+            slot = entry.slots[port]
+            slot.alternatives = values
+            slot.maybe_empty = None in stamps
+
+    def copy_gone(self, port, head, options, previous):
+        """A copy that left no frame: discarded for a down link, dropped, or either where the link window allows both."""
+        env = self.env
+        drop = next((option for option in options if option.action == engine.DROP), None)
+        if drop is None:
+            if self.may_discard(port, head, previous=previous):
+                self.link_discard(port, head)
+                return True
+            return False
+        surely = head.handover is not None and env.link_seen(port, head.handover, 0) is False
+        if surely:
+            self.link_discard(port, head)
+            env.cover.gone(True)
+            return True
+        if self.may_discard(port, head, previous=previous, quiet=True):
+            # A discard and a drop both finish the port for the tracker
+            self.discarded[port] += 1
+            self.either[port] += 1
+            self.two_step.discarded(port, head.record, env.cycle or 0)
+            self.last_sent[port] = None
+            env.cover.gone(True)
+            return True
+        entry = getattr(head.record, "tracked", None)
+        tracker = self.two_step.tracker
+        if entry is not None and self.two_step.slot(port, head.record) is not None:
+            slot = entry.slots[port]
+            if not getattr(slot, "maybe_empty", False) and tracker.may_age(entry, env.cycle or 0):
+                # The design aged the entry inside its window before this copy left
+                tracker.end_early(entry, env.cycle or 0)
+                self.two_step.aged_early += 1
+        self.follow_up_dropped(port, head, drop)
+        env.cover.gone(False)
+        return True
 
     def tx_frame(self, frame):
         env = self.env
@@ -415,36 +581,50 @@ class StressScoreboard(Scoreboard):
         data = bytes(frame.data)
         while queue:
             head = queue.popleft()
-            configs = env.configs_since(getattr(head, "cfg_version", env.cfg_version))
-            latencies = sorted({cfg.ports[port].tx_latency for cfg in configs})
-            expected = None
-            first = None
-            for latency in latencies:
-                eg_stamp = (engine.frt_stamp(frame.slot) + (frame.subns << 8) + latency) & MASK64
-                candidate = engine.egress(head.frame, head.record, port, eg_stamp)
-                first = first or candidate
-                if data == candidate.frame:
-                    expected = candidate
-                    break
+            options = self.candidates(port, head, frame)
+            expected = next((option for option in options if option.action != engine.DROP and data == option.frame), None)
             if expected is not None:
                 break
-            if env.link_was_down(port, head.sent_cycle):
-                self.discarded[port] += 1
-                env.count(port, {"tx_link_down_discard": 1})
+            if self.copy_gone(port, head, options, previous=-2):
                 continue
-            env.error(describe_mismatch(port, frame, data, first, head))
+            env.error(describe_mismatch(port, frame, data, options[0], head))
             return
         else:
             env.error(f"port {port}: unexpected frame on the MAC {data.hex()}")
             return
+        self.link_sent(port, head, frame)
         env.count(port, expected.counts)
         self.checked[port][expected.action] += 1
+        record = head.record
+        if record is not None and record.cls == Cls.PTP and record.two_step and record.msg_type in (SYNC, PDELAY_RESP):
+            self.sync_launched(port, head, options, expected)
+        else:
+            self.two_step.launched(port, record, expected, env.cycle or 0)
         if expected.action != engine.POISON and fcs_ok(head.frame) and not fcs_ok(data):
             env.error(f"port {port}: frame fails the FCS check")
         if expected.action == engine.CORRECT:
             self.corrections.append((port, frame.slot, expected.residence, expected.value, expected.exact))
         env.cover.egress(port, frame, expected, head)
         env.tx_done += 1
+
+    def finish_discards(self):
+        env = self.env
+        for port in range(NUM_PORTS):
+            while self.tx[port]:
+                head = self.tx[port][0]
+                options = self.candidates(port, head)
+                if any(option.action == engine.DROP for option in options):
+                    self.copy_gone(port, self.tx[port].popleft(), options, previous=-1)
+                elif self.may_discard(port, head):
+                    self.link_discard(port, self.tx[port].popleft())
+                else:
+                    break
+            if port in self.allow_overflow:
+                while self.rx[port]:
+                    self.overflow_lost(port, self.rx[port].popleft().item.frame)
+                    self.outcomes[port].append(("dropped", 0))
+                    self.overflow_dropped[port] += 1
+                    env.count(port, {"rx_overflow": 1})
 
 
 class StressEnv(TopEnv):
@@ -454,16 +634,37 @@ class StressEnv(TopEnv):
         self.sb = StressScoreboard(self)
         self.cover = cover
         self.history = {self.cfg_version: self.cfg}
+        self.history_cycle = {self.cfg_version: 0}
         self.make = Maker(self)
+        self.pdelay_started = [-PDELAY_MARGIN] * NUM_PORTS
+
+    def pdelay_received(self, item, n):
+        info = walk(item.frame[:-4] if len(item.frame) >= 4 else b"")
+        if info.ptp and info.msg_type in (PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FOLLOW_UP):
+            self.pdelay_started[item.port] = n
+        super().pdelay_received(item, n)
 
     def mirror(self, address, value, cycle):
+        # The peer-delay model places a Pdelay frame by the mode at its first beat, but a p2p bit written while the
+        # frame is received may reach it either way, so its pdly_discarded is left unjudged
+        if 0x200 <= address < 0x300 and address & 0x1F == 0:
+            port = (address - 0x200) >> 5
+            if (value ^ int(self.cfg.ports[port].p2p)) & 1 and cycle - self.pdelay_started[port] < PDELAY_MARGIN:
+                self.pdelay.ports[port].uncertain.add("pdly_discarded")
         super().mirror(address, value, cycle)
         self.history[self.cfg_version] = self.cfg
+        self.history_cycle.setdefault(self.cfg_version, cycle + 1)
+        if address == regs.TRK_AGE_LIMIT:
+            self.sb.two_step.set_age_limit(value & 0xFFFF)
+        elif address in (regs.counter(port, name) for port in range(NUM_PORTS) for name in EITHER):
+            self.sb.either[(address - 0x400) >> 7] = 0
 
     def on_reset(self):
         super().on_reset()
         self.cfg_version += 1
         self.history = {self.cfg_version: self.cfg}
+        self.history_cycle = {self.cfg_version: 0}
+        self.pdelay_started = [-PDELAY_MARGIN] * NUM_PORTS
 
     def configs_since(self, version):
         return [self.history[v] for v in sorted(self.history) if v >= version] or [self.cfg]
@@ -475,7 +676,52 @@ class StressEnv(TopEnv):
     async def drain_and_check(self, limit=60_000, ports=range(NUM_PORTS)):
         await self.drain(limit=limit)
         await self.check_counters(ports=ports)
+        await self.check_tracker()
         self.cover.absorb(self)
+
+    async def check_counters(self, ports=range(NUM_PORTS), skip=()):
+        """As the base check, with a Follow_Up copy that left no frame near a link flap counted as either kind."""
+        await super().check_counters(ports=ports, skip=tuple(skip) + EITHER)
+        for port in ports:
+            if any(name in skip or name in self.pdelay.ports[port].uncertain for name in EITHER):
+                continue
+            either = self.sb.either[port]
+            values = [await self.read(regs.counter(port, name)) for name in EITHER]
+            low = [self.expected_counts[port][name] + self.pdelay.ports[port].counts[name] for name in EITHER]
+            if sum(values) != sum(low) + either or any(not low[i] <= values[i] <= low[i] + either for i in range(2)):
+                self.error(
+                    f"port {port}: counters {' and '.join(EITHER)} read {values}, expected {low} "
+                    f"with {either} copies that may be either"
+                )
+
+    async def check_tracker(self):
+        """TRK_LIVE and the tracker counters at a quiet point.
+
+        Entries inside their aging window may be gone, and frames lost to overflow may have made their requests.
+        """
+        model = self.sb.two_step
+        model.advance(self.cycle)
+        aging = len(model.tracker.uncertain(self.cycle))
+        allocs = self.sb.maybe_requests["alloc"]
+        lookups = self.sb.maybe_requests["lookup"]
+        slack = {
+            "trk_alloc": allocs,
+            "trk_refused_full": allocs,
+            "trk_refused_collision": allocs,
+            "trk_ambiguous": allocs,
+            "trk_lookup_hit": lookups,
+            "trk_lookup_miss": lookups,
+            "trk_aged": aging + allocs,
+        }
+        live = await self.read(regs.TRK_LIVE) & 0x1FF
+        expected = model.tracker.live
+        if not expected - aging <= live <= expected + allocs:
+            self.error(f"TRK_LIVE reads {live}, expected {expected} less up to {aging} aging, plus up to {allocs} from overflow")
+        for name in TRACKER_COUNTERS:
+            value = await self.read(regs.global_counter(name))
+            expected = model.counts[name]
+            if not expected <= value <= expected + slack.get(name, 0):
+                self.error(f"counter {name} reads {value}, expected {expected}" + (f" to {expected + slack[name]}" if slack.get(name) else ""))
 
 
 async def run(dut, body, seed_value, max_cycles, cover):
@@ -527,12 +773,13 @@ def random_mask(rng, source, fan=(0.6, 0.9)):
     return sum(1 << port for port in chosen)
 
 
-async def random_ports(env, ports=range(NUM_PORTS)):
+async def random_ports(env, ports=range(NUM_PORTS), e2e=()):
+    """Random calibration and link delay; the ports in e2e stay end to end."""
     rng = env.rng
     for port in ports:
         await env.set_port(
             port,
-            p2p=rng.random() < 0.4,
+            p2p=port not in e2e and rng.random() < 0.4,
             rx_latency=rng.randrange(0, 400 << 16),
             tx_latency=rng.randrange(0, 400 << 16),
             asymmetry=rng.randrange(-(20 << 16), 20 << 16),
@@ -540,8 +787,8 @@ async def random_ports(env, ports=range(NUM_PORTS)):
         )
 
 
-async def free_write(env):
-    """One write whose effect on frames in flight the specification leaves free."""
+async def free_write(env, e2e=()):
+    """One write whose effect on frames in flight the specification leaves free; the ports in e2e stay end to end."""
     rng = env.rng
     port = rng.randrange(NUM_PORTS)
     domain = rng.randrange(NUM_DOMAINS)
@@ -559,7 +806,7 @@ async def free_write(env):
         valid = not env.cfg.domains[domain].valid or rng.random() < 0.7
         await env.write(regs.domain_cfg(domain), (int(valid) << 31) | DOMAINS[domain])
     elif pick < 0.43:
-        await env.write(regs.port_mode(port), rng.randrange(4))
+        await env.write(regs.port_mode(port), rng.randrange(4) & ~int(port in e2e))
     elif pick < 0.55:
         await env.write(regs.rx_latency(port), rng.randrange(0, 400 << 16))
     elif pick < 0.67:
@@ -604,6 +851,7 @@ class Cover:
         self.stamps_wrapped = 0
         self.all_ports_slots = 0
         self.absorbed = set()
+        self.follow_ups = defaultdict(int)
 
     def ingress(self, port, item, expected):
         self.classes[port].add(Cls(expected.cls).name)
@@ -617,9 +865,14 @@ class Cover:
             if expected.record.stamp_valid and expected.record.stamp >= 1 << 63:
                 self.stamps_wrapped += 1
 
+    def gone(self, link_down):
+        self.follow_ups["discarded for a down link or dropped" if link_down else "dropped"] += 1
+
     def egress(self, port, frame, expected, head):
         record = head.record
         self.tx_offsets.add(frame.subns)
+        if record is not None and record.msg_type in engine.FOLLOW_TYPES and record.handle_valid:
+            self.follow_ups[f"{expected.action}, class {Cls(record.cls).name}"] += 1
         if expected.action == engine.CORRECT:
             body = head.frame[:-4]
             info = walk(body)
@@ -670,8 +923,10 @@ class Cover:
     def merge(self, other):
         for port, names in other.classes.items():
             self.classes[port] |= names
+        for key, count in other.follow_ups.items():
+            self.follow_ups[key] += count
         for name, value in vars(other).items():
-            if name in ("classes", "slot_ports", "lane_of", "absorbed"):
+            if name in ("classes", "slot_ports", "lane_of", "absorbed", "follow_ups"):
                 continue
             if isinstance(value, set):
                 getattr(self, name).update(value)
@@ -732,6 +987,10 @@ class Cover:
             ("a start of frame held back by the wire rule", state(min(self.held_back, 1), 1, f"{self.held_back} starts")),
             ("a frame discarded by link down", state(min(self.link_discards, 1), 1, f"{self.link_discards} frames")),
             ("a frame cut by overflow", state(min(self.overflow_cuts, 1), 1, f"{self.overflow_cuts} frames")),
+            (
+                "Follow_Up copies updated or dropped",
+                ", ".join(f"{key} {count}" for key, count in sorted(self.follow_ups.items())) or "none",
+            ),
         ]
         return rows
 

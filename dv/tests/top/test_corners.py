@@ -1,5 +1,7 @@
 """Directed corners of the interface specification at the top level."""
 
+import copy
+
 import cocotb
 
 import engine
@@ -359,6 +361,120 @@ async def link_delay_on_peer_to_peer_sync(dut):
 
 
 @cocotb.test()
+async def calibration_write_edges(dut):
+    """Calibration written a few cycles before or after a frame's first beat, on every port, with old and young tags."""
+
+    async def body(env):
+        rng = env.rng
+        await env.set_domains()
+        for port in range(NUM_PORTS):
+            await env.set_port(port, p2p=True)
+        pair_routes(env, 1)
+        env.mac_rx.bubble = 0.0
+        trials = {}
+        outcomes = []
+        judge_other = env.sb.judge_record
+
+        def judge(port, head, record):
+            """Only the value in force for the whole frame is allowed, unless the write lands between its first and last beat."""
+            trial = trials.get(id(head.item))
+            if trial is None:
+                return judge_other(port, head, record)
+            name, access, before, after = trial
+            item = head.item
+            first = head.first_cycle
+            last = first + len(item.beats) - 1
+            results = {
+                which: engine.ingress(item.frame, port, False, item.age, item.tag_cycle, item.subns, cfg)
+                for which, cfg in (("old", before), ("new", after))
+            }
+            # The record registers are read up to five cycles after the last beat
+            end = last + 5 if name == "LINK_DELAY" else last
+            allowed = ["new"] if first > access else ["old"] if end <= access else ["old", "new"]
+            matched = [which for which, result in results.items() if not env.sb.record_problems(record, result.record)]
+            outcomes.append((name, port, first - access, item.age, matched))
+            if not set(matched) & set(allowed):
+                problems = env.sb.record_problems(record, results[allowed[0]].record)
+                env.error(
+                    f"port {port}: {name} written in access cycle {access}, frame with tag cycle {item.tag_cycle} and beats "
+                    f"in cycles {first} to {last}: record {'; '.join(problems)}, matching the {' and '.join(matched) or 'no'} value"
+                )
+            return results[(matched or allowed)[0]]
+
+        env.sb.judge_record = judge
+        cases = (
+            ("RX_LATENCY", regs.rx_latency, 0x10_0000),
+            ("ASYMMETRY", regs.asymmetry, (-0x8_0000) & 0xFFFF_FFFF),
+            ("LINK_DELAY", regs.link_delay, 0x5_0000),
+        )
+
+        async def write_at(address, value, access):
+            _, slverr, cycle = await env.apb.access(address, write=True, data=value, at=access)
+            if slverr or cycle != access:
+                env.error(f"write of {address:#05x} in cycle {cycle}, PSLVERR {slverr}, wanted cycle {access}")
+            env.mirror(address, value, cycle)
+
+        async def trial(name, register, value, offset, age, lead=40, earlier=None, later=None):
+            """The write in access cycle w; the first beat in w + offset, or for a negative offset the last beat in w + offset + 1.
+
+            earlier and later are writes to other registers of the port 4 cycles ahead and behind, as a port setup makes them.
+            """
+            port = rng.randrange(NUM_PORTS)
+            await env.write(register(port), 0)
+            await env.drain()
+            before = copy.deepcopy(env.cfg)
+            access = env.cycle + lead
+            lane = rng.choice((0, 4))
+            frame = env.make.frame(port, SYNC, udp=rng.random() < 0.5, vlans=rng.randint(0, 2), cf=random_cf(rng))
+            first = access + offset if offset >= 0 else access + offset + 2 - len(to_beats(frame, lane))
+            item = env.mac_rx.send(port, frame, lane=lane, age=age, first_beat=first)
+            if earlier is not None:
+                await write_at(earlier[0](port), earlier[1], access - 4)
+                before = copy.deepcopy(env.cfg)
+            await write_at(register(port), value, access)
+            after = copy.deepcopy(env.cfg)
+            if later is not None:
+                await write_at(later[0](port), later[1], access + 4)
+            trials[id(item)] = (name, access, before, after)
+            await env.drain()
+
+        for name, register, value in cases:
+            for offset in (-3, -1, 0, 1, 2, 3, 8):
+                for age in (1, 6, 15):
+                    await trial(name, register, value, offset, age)
+            for port in range(NUM_PORTS):
+                await env.write(register(port), 0)
+        await env.check_counters()
+
+        # After a write to another register of the port
+        for name, register, value in cases[:2]:
+            for offset in (1, 2, 3):
+                for age in (1, 3):
+                    await trial(name, register, value, offset, age, earlier=(regs.tx_latency, rng.randrange(1 << 24)))
+                    await trial(name, register, value, offset, age, earlier=(regs.port_mode, 1))
+                    await trial(name, register, value, offset, age, later=(regs.tx_latency, rng.randrange(1 << 24)))
+                    await trial(name, register, value, offset, age, earlier=(regs.port_mode, 1), later=(regs.tx_latency, 0))
+        await env.check_counters()
+
+        # The same within the first few hundred cycles after a reset
+        for name, register, value in cases[:2]:
+            for offset in (1, 2, 3):
+                await env.assert_reset()
+                await env.release_reset()
+                await env.set_domains()
+                for port in range(NUM_PORTS):
+                    await env.write(regs.port_mode(port), 1)
+                await trial(name, register, value, offset, 3, lead=8)
+        await env.check_counters()
+        late = sorted({(name, port, offset, age) for name, port, offset, age, matched in outcomes if matched == ["old"] and offset > 0})
+        early = sorted({(name, port, offset, age) for name, port, offset, age, matched in outcomes if matched == ["new"] and offset < 0})
+        env.log.info("frames starting after the write with the old value (register, port, first beat after access, age): %s", late)
+        env.log.info("frames ending before the write with the new value: %s", early)
+
+    await corner(dut, body, 2021, 60_000)
+
+
+@cocotb.test()
 async def domain_table(dut):
     """Duplicate domainNumbers resolve to the lowest valid index; invalid entries and unknown numbers miss."""
 
@@ -427,6 +543,8 @@ async def peer_delay_actions(dut):
             (PDELAY_RESP, TWO_STEP_FLAG, {}),
             (PDELAY_RESP_FOLLOW_UP, 0, {}),
             (PDELAY_REQ, 0, {"domain": UNKNOWN_DOMAIN}),
+            (PDELAY_RESP, TWO_STEP_FLAG, {"domain": UNKNOWN_DOMAIN}),
+            (PDELAY_RESP_FOLLOW_UP, 0, {"domain": UNKNOWN_DOMAIN}),
             (PDELAY_RESP, 0, {"version": 1}),
             (PDELAY_RESP_FOLLOW_UP, 0, {"length": 200}),
         )
@@ -448,6 +566,58 @@ async def peer_delay_actions(dut):
         env.log.info("checked: %s; from the p2p port %s", summary(env), dict(forwarded))
 
     await corner(dut, body, 2010, 30_000)
+
+
+@cocotb.test()
+async def unknown_domain_follow_up(dut):
+    """A Follow_Up whose domain left the table after its Sync keeps its handle and takes the link delay of a p2p port."""
+
+    async def body(env):
+        rng = env.rng
+        make = env.make
+        await env.set_domains([ppm_rate(rng.uniform(-200, 200)) for _ in range(4)])
+        await env.set_port(0, p2p=True, link_delay=rng.randrange(1 << 32), rx_latency=rng.randrange(100 << 16))
+        await env.set_port(2, p2p=False, link_delay=rng.randrange(1 << 32), tx_latency=rng.randrange(100 << 16))
+        env.fabric.routes = {0: 0b0010_1010, 2: 0b1000_1000}
+
+        def pair(port, number, udp):
+            sequence = env.next_sequence()
+            source = make.source(port)
+            return [
+                make.frame(port, msg, udp=udp, vlans=rng.randint(0, 2), domain=number, cf=random_cf(rng), flags=flags, seq_id=sequence, source=source)
+                for msg, flags in ((SYNC, TWO_STEP_FLAG), (FOLLOW_UP, 0))
+            ]
+
+        for _ in range(3):
+            for port in (0, 2):
+                for udp in (False, True):
+                    index = rng.randrange(4)
+                    number = DOMAINS[index]
+
+                    # Sync while the domain is valid, Follow_Up after the entry was cleared: the lookup still hits
+                    sync, follow = pair(port, number, udp)
+                    env.mac_rx.send(port, sync, lane=rng.choice((0, 4)))
+                    await env.drain()
+                    await env.write(regs.domain_cfg(index), number)
+                    env.mac_rx.send(port, follow, lane=rng.choice((0, 4)))
+                    await env.drain()
+
+                    # A Sync of an unknown domain takes no entry, so its Follow_Up misses once the domain is back
+                    sync, follow = pair(port, number, udp)
+                    env.mac_rx.send(port, sync, lane=rng.choice((0, 4)))
+                    await env.drain()
+                    await env.write(regs.domain_cfg(index), (1 << 31) | number)
+                    env.mac_rx.send(port, follow, lane=rng.choice((0, 4)))
+
+                    # A Follow_Up of an unknown domain without a handle passes untouched
+                    env.mac_rx.send(port, make.frame(port, FOLLOW_UP, udp=udp, domain=UNKNOWN_DOMAIN, cf=random_cf(rng)))
+                    await env.drain_and_check()
+        updated = env.cover.follow_ups.get(f"{engine.CORRECT}, class UNKNOWN_DOMAIN", 0)
+        env.log.info("checked: %s; Follow_Up copies %s", summary(env), dict(env.cover.follow_ups))
+        if not updated:
+            env.error("no Follow_Up of class UnknownDomain was updated")
+
+    await corner(dut, body, 2020, 60_000)
 
 
 @cocotb.test()

@@ -1,20 +1,25 @@
 """Long random soak on all eight ports."""
 
-from collections import Counter
+from collections import Counter, deque
 
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
 import engine
 import regs
-from engine import NUM_PORTS, Cls
-from frames import SYNC
-from stress_env import MAX_FRAME, Cover, free_write, ppm_rate, random_ports, random_mask, run
+from engine import FOLLOW_TYPES, NUM_PORTS, Cls
+from frames import FOLLOW_UP, PDELAY_RESP, PDELAY_RESP_FOLLOW_UP, SYNC, TWO_STEP_FLAG, walk
+from stress_env import MAX_FRAME, UNKNOWN_DOMAIN, Cover, free_write, ppm_rate, random_cf, random_ports, random_mask, run
 from test_clock import check_snapshot, snapshot
 from topenv import TestFailure
-from traffic import summary
+from traffic import DOMAINS, summary
 
 COVER = Cover()
+
+# Share of frames that start a two-step pair, and the tracker age limit in ticks of 256 cycles
+PAIR_SHARE = 0.12
+LINE_RATE_PAIR_SHARE = 0.3
+AGE_LIMIT = 24
 
 
 class Soak:
@@ -31,6 +36,12 @@ class Soak:
         self.flaps = 0
         self.jumbo = 0.004
         self.line_rate = False
+        self.follow = [deque() for _ in range(NUM_PORTS)]
+        self.masks = {}
+        self.pairs = Counter()
+
+        # Only these ports take Pdelay_Req, and they never become p2p, so the engine sends no frame of its own
+        self.e2e = set(self.rng.sample(range(NUM_PORTS), NUM_PORTS // 2))
 
     def start(self):
         cocotb.start_soon(self._traffic())
@@ -47,23 +58,106 @@ class Soak:
             for port in range(NUM_PORTS):
                 if len(env.mac_rx.queue[port]) >= 2:
                     continue
+                if self.send_follow_up(port):
+                    continue
                 if self.line_rate:
                     size = rng.choice((None, MAX_FRAME))
+                    if rng.random() < LINE_RATE_PAIR_SHARE:
+                        self.start_pair(port, size=size, gap=0)
+                        continue
                     frame = env.make.frame(port, SYNC, udp=rng.random() < 0.5, size=size, cf=rng.randrange(1 << 40))
-                    env.mac_rx.send(port, frame, lane=rng.choice((0, 4)))
+                    self.send(port, frame, lane=rng.choice((0, 4)))
                     self.kinds["line rate"] += 1
                     continue
-                frame, lane, error_beat, age, kind = env.make.mixed(port, self.jumbo)
                 gap = 0 if rng.random() < 0.4 else rng.randint(0, 300)
-                env.mac_rx.send(port, frame, lane=lane, error_beat=error_beat, age=age, gap_bytes=gap)
+                if rng.random() < PAIR_SHARE:
+                    self.start_pair(port, gap=gap)
+                    continue
+                frame, lane, error_beat, age, kind = env.make.mixed(port, self.jumbo, pdelay_req=port in self.e2e)
+                self.send(port, frame, lane=lane, error_beat=error_beat, age=age, gap_bytes=gap)
                 self.kinds[kind] += 1
+
+    def send(self, port, frame, **send):
+        """Queue a frame on a receive port; a Follow_Up waiting behind other frames comes one frame closer."""
+        self.env.mac_rx.send(port, frame, **send)
+        for item in self.follow[port]:
+            item[0] -= 1
+
+    # Two-step pairs
+
+    def start_pair(self, port, size=None, gap=0):
+        """A two-step Sync or Pdelay_Resp, with its Follow_Up queued behind up to three other frames.
+
+        Some pairs lose their Follow_Up, send it ahead of the Sync, or repeat the Sync, so that entries are left
+        unmatched or ambiguous and age out.
+        """
+        env = self.env
+        rng = self.rng
+        make = env.make
+        sync_type, follow_type = (SYNC, FOLLOW_UP) if rng.random() < 0.8 else (PDELAY_RESP, PDELAY_RESP_FOLLOW_UP)
+        domain = rng.choice(DOMAINS) if rng.random() < 0.95 else UNKNOWN_DOMAIN
+        sequence = env.next_sequence()
+        source = make.source(port)
+
+        def build(msg, flags, udp, vlans, ihl, tpids, frame_size):
+            return make.frame(
+                port, msg, udp=udp, vlans=vlans, ihl=ihl, size=frame_size, tpids=tpids, domain=domain,
+                cf=random_cf(rng), flags=flags, seq_id=sequence, source=source,
+            )
+
+        udp, vlans, ihl, lane, shape_size, tpids = make.shape(0.0)
+        sync = build(sync_type, TWO_STEP_FLAG | (rng.getrandbits(16) & 0x0408 if rng.random() < 0.2 else 0), udp, vlans, ihl, tpids, size or shape_size)
+        udp, vlans, ihl, follow_lane, shape_size, tpids = make.shape(0.0)
+        follow = build(follow_type, 0, udp, vlans, ihl, tpids, size or shape_size)
+        pick = rng.random()
+        if pick < 0.06:
+            variant = "Follow_Up lost"
+            self.send(port, sync, lane=lane, gap_bytes=gap)
+        elif pick < 0.1:
+            variant = "Follow_Up first"
+            self.send(port, follow, lane=follow_lane, gap_bytes=gap)
+            self.send(port, sync, lane=lane)
+        elif pick < 0.14:
+            variant = "Sync repeated"
+            self.send(port, sync, lane=lane, gap_bytes=gap)
+            self.send(port, sync, lane=lane)
+            self.follow[port].append([rng.choice((0, 1, 2)), follow, follow_lane])
+        else:
+            variant = "whole"
+            self.send(port, sync, lane=lane, gap_bytes=gap)
+            self.follow[port].append([rng.choice((0, 0, 1, 2, 3)), follow, follow_lane])
+        self.pairs[variant] += 1
+        self.kinds["two-step pair"] += 1
+
+    def send_follow_up(self, port):
+        queue = self.follow[port]
+        if not queue or queue[0][0] > 0:
+            return False
+        _, frame, lane = queue.popleft()
+        self.send(port, frame, lane=lane, gap_bytes=self.rng.choice((0, 0, self.rng.randint(0, 300))))
+        return True
+
+    def route(self, source, record, data):
+        """Destination mask; a Follow_Up mostly takes the mask of its Sync, so that its copies find their slots."""
+        rng = self.rng
+        mask = 1 << (source ^ 1) if self.line_rate else random_mask(rng, source, fan=(0.7, 0.95))
+        info = walk(data[:-4] if len(data) >= 4 else b"")
+        if not info.ptp or info.header_short:
+            return mask
+        key = (source, info.msg_type in (PDELAY_RESP, PDELAY_RESP_FOLLOW_UP), info.domain, info.source, info.seq_id)
+        if info.msg_type in (SYNC, PDELAY_RESP) and info.flags & TWO_STEP_FLAG:
+            self.masks.setdefault(key, mask)
+            return self.masks[key]
+        if info.msg_type in FOLLOW_TYPES and key in self.masks and rng.random() < 0.95:
+            return self.masks.pop(key)
+        return mask
 
     async def _writes(self):
         env = self.env
         while True:
             await env.wait_cycles(self.rng.randint(30, 400))
             if self.writing and env.cycle is not None:
-                await free_write(env)
+                await free_write(env, self.e2e)
                 self.writes += 1
 
     async def _flaps(self):
@@ -90,10 +184,11 @@ class Soak:
         await self.env.wait_cycles(4)
 
 
-async def configure(env):
+async def configure(env, soak):
     rng = env.rng
     await env.set_domains([ppm_rate(rng.uniform(-200, 200)) for _ in range(4)])
-    await random_ports(env)
+    await random_ports(env, e2e=soak.e2e)
+    await env.write(regs.TRK_AGE_LIMIT, AGE_LIMIT)
 
 
 async def reset_under_traffic(env, soak, length):
@@ -114,7 +209,7 @@ async def reset_under_traffic(env, soak, length):
     if env.reset_count == 0:
         raise TestFailure("engine_ready did not fall")
     soak.writing = True
-    await configure(env)
+    await configure(env, soak)
 
 
 async def reset_glitch(env, soak):
@@ -143,7 +238,7 @@ async def reset_glitch(env, soak):
     for source in sources:
         source.assert_reset(False)
     soak.writing = True
-    await configure(env)
+    await configure(env, soak)
 
 
 async def settle(env, soak, label):
@@ -151,7 +246,8 @@ async def settle(env, soak, label):
     await env.drain_and_check(limit=120_000)
     cycle, words = await snapshot(env)
     check_snapshot(env, cycle, words, f"{label}: ")
-    env.log.info("%s: checked %s", label, summary(env))
+    counts = ", ".join(f"{name} {count}" for name, count in env.sb.two_step.counts.items() if count)
+    env.log.info("%s: checked %s; tracker %s", label, summary(env), counts)
 
 
 @cocotb.test()
@@ -160,13 +256,13 @@ async def soak_all_ports(dut):
 
     async def body(env):
         rng = env.rng
-        await configure(env)
-        env.fabric.route = lambda source, record, data: random_mask(rng, source, fan=(0.7, 0.95))
+        soak = Soak(env)
+        await configure(env, soak)
+        env.fabric.route = soak.route
         env.fabric.queue_delay = (0, 150)
         env.fabric.backpressure(0.02, burst=2)
         env.mac_tx.withhold = 0.05
         env.mac_rx.bubble = 0.08
-        soak = Soak(env)
         soak.start()
 
         plan = ("drain", "reset", "overflow", "line rate", "glitch", "retag", "lockstep", "reset", "drain", "reset", "final")
@@ -202,13 +298,11 @@ async def soak_all_ports(dut):
                 # cycles; the FIFO must absorb that, so no overflow is allowed here
                 await settle(env, soak, label + " start")
                 soak.line_rate = True
-                env.fabric.route = lambda source, record, data: 1 << (source ^ 1)
                 env.fabric.backpressure(0.02, burst=2)
                 soak.traffic = True
                 await env.wait_cycles(rng.randint(1500, 2000))
                 await settle(env, soak, label)
                 soak.line_rate = False
-                env.fabric.route = lambda source, record, data: random_mask(rng, source, fan=(0.7, 0.95))
             elif step == "lockstep":
                 env.mac_tx.lockstep = True
                 await env.wait_cycles(rng.randint(1000, 2000))
@@ -237,8 +331,13 @@ async def soak_all_ports(dut):
             sum(env.sb.discarded),
         )
         env.log.info("soak kinds: %s", dict(sorted(soak.kinds.items())))
+        env.log.info("two-step pairs: %s; tracker answers %s", dict(sorted(soak.pairs.items())), dict(sorted(env.sb.two_step.outcomes.items())))
         if not cuts or not sum(env.sb.discarded) or env.reset_count < 3:
             env.error("the soak missed overflow, link-down discards or resets")
+        answers = env.sb.two_step.outcomes
+        updated = sum(count for key, count in COVER.follow_ups.items() if key.startswith(engine.CORRECT))
+        if not updated or not answers["hit"] or not answers["ambiguous"] or not COVER.follow_ups["dropped"]:
+            env.error(f"the soak missed Follow_Up updates, hits, ambiguous Syncs or drops: {dict(COVER.follow_ups)}, {dict(answers)}")
         for port in range(NUM_PORTS):
             missing = [cls.name for cls in Cls if cls.name not in COVER.classes[port]]
             if missing:

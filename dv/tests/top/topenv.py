@@ -10,6 +10,7 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Event, FallingEdge, Lock, ReadOnly, Timer, with_timeout
+from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 import engine
@@ -30,7 +31,7 @@ from engine import (
     PhcModel,
     frt_stamp,
 )
-from frames import FrameSpec, crc, fcs_of, fcs_ok, ptp_message, to_beats
+from frames import FOLLOW_UP, PDELAY_RESP_FOLLOW_UP, FrameSpec, crc, fcs_of, fcs_ok, ptp_message, to_beats
 
 CLOCK_PS = 2352
 # handle_valid is judged by the two-step model, which knows the tracker state
@@ -703,6 +704,7 @@ class Outgoing:
     frame: bytes
     record: engine.Record | None
     sent_cycle: int
+    handover: int | None = None
 
 
 class Scoreboard:
@@ -719,11 +721,14 @@ class Scoreboard:
         self.checked = [defaultdict(int) for _ in range(NUM_PORTS)]
         self.corrections = []
         self.two_step = engine.TwoStep()
+        self.last_sent = [None] * NUM_PORTS
+        self.link_cover = [defaultdict(int) for _ in range(NUM_PORTS)]
 
     def flush(self):
         for port in range(NUM_PORTS):
             self.rx[port].clear()
             self.tx[port].clear()
+            self.last_sent[port] = None
         self.two_step.reset()
 
     def idle(self):
@@ -834,10 +839,8 @@ class Scoreboard:
             expected = self.egress_expected(port, head, eg_stamp)
             if expected.action != engine.DROP and data == expected.frame:
                 break
-            if env.link_was_down(port, head.sent_cycle):
-                self.discarded[port] += 1
-                env.count(port, {"tx_link_down_discard": 1})
-                self.two_step.discarded(port, head.record, env.cycle or 0)
+            if self.may_discard(port, head, previous=-2, quiet=expected.action == engine.DROP):
+                self.link_discard(port, head)
                 continue
             if expected.action == engine.DROP:
                 self.follow_up_dropped(port, head, expected)
@@ -847,6 +850,7 @@ class Scoreboard:
         else:
             env.error(f"port {port}: unexpected frame on the MAC {data.hex()}")
             return
+        self.link_sent(port, head, frame)
         env.count(port, expected.counts)
         self.checked[port][expected.action] += 1
         self.two_step.launched(port, head.record, expected, env.cycle or 0)
@@ -856,13 +860,104 @@ class Scoreboard:
             self.corrections.append((port, frame.slot, expected.residence, expected.value, expected.exact))
         self.env.tx_done += 1
 
+    # Link-down outcome
+
+    def link_discard(self, port, head):
+        self.discarded[port] += 1
+        self.env.count(port, {"tx_link_down_discard": 1})
+        self.two_step.discarded(port, head.record, self.env.cycle or 0)
+        self.last_sent[port] = None
+
+    def waits_for_residence(self, head):
+        record = head.record
+        return record is not None and record.handle_valid and record.msg_type in (FOLLOW_UP, PDELAY_RESP_FOLLOW_UP)
+
+    def link_sent(self, port, head, frame):
+        """A fabric frame left whole; it must not lie where the link was surely down."""
+        env = self.env
+        rl = env.mac_tx.rl
+        grant = frame.slot - rl
+        at_handover = env.link_seen(port, head.handover, 0) if head.handover is not None else None
+        if self.waits_for_residence(head) and at_handover is False:
+            at_handover = None
+        at_grant = env.link_seen(port, grant, 1)
+        if at_handover is False or at_grant is False:
+            env.error(
+                f"port {port}: frame handed over in cycle {head.handover} with its slot granted in cycle {grant} "
+                f"was sent, expected a discard (link_up edges {env.link_edges[port][-4:]})"
+            )
+        self.cover_link(port, head.handover, grant, "sent")
+        self.last_sent[port] = (grant, env.cycle or 0, frame.cross, len(frame.data), frame.slot)
+
+    def latest_grant(self, port, head, previous):
+        """Grant cycle by which a frame right behind the last sent one must have started, or None if unknown.
+
+        Only a frame already handed over when its predecessor started is bounded, and then by the first granted
+        slot that keeps the wire rule with 1 ns to spare, because the engine may round a start one slot later.
+        """
+        env = self.env
+        mac = env.mac_tx
+        last = self.last_sent[port]
+        if last is None or head.handover is None:
+            return None
+        grant, last_slot, cross, length, sof_slot = last
+        log = mac.sof_log[port]
+        if len(log) < -previous or log[previous][0] != sof_slot or head.handover >= grant:
+            return None
+        earliest = cross + (length + WIRE_GAP_BYTES) * BYTE_TIME
+        history = mac.history[port]
+        slots = sorted(slot for slot in history if slot > last_slot)
+        for slot in slots:
+            start = slot * CYCLE_TIME + history[slot] * SUBNS_TIME
+            if start >= earliest + engine.TIME_UNIT_PER_NS:
+                return slot - mac.rl
+        return None
+
+    def may_discard(self, port, head, previous=-1, quiet=False):
+        """Whether the link allows a discard of this frame, with the error raised where it forbids one."""
+        env = self.env
+        edges = env.link_edges[port]
+        if not edges and env.link >> port & 1:
+            return False
+        if head.handover is None:
+            return env.link_was_down(port, head.sent_cycle)
+        at_handover = env.link_seen(port, head.handover, 0)
+        if at_handover is False:
+            self.cover_link(port, head.handover, None, "discarded")
+            return True
+        latest = self.latest_grant(port, head, previous)
+        if latest is not None:
+            surely_up = env.link_seen(port, latest, 1) is True
+        else:
+            surely_up = not any(not up and cycle + 3 > head.handover for cycle, up in edges)
+        if at_handover is True and surely_up:
+            if quiet:
+                return False
+            env.error(
+                f"port {port}: frame handed over in cycle {head.handover} was discarded, expected it sent "
+                f"(start granted by cycle {latest}, link_up edges {edges[-4:]})"
+            )
+            return False
+        self.cover_link(port, head.handover, latest, "discarded")
+        return True
+
+    def cover_link(self, port, handover, grant, outcome):
+        """Position of a frame against the nearest link_up edge, for the tests' coverage."""
+        edges = self.env.link_edges[port]
+        for cycle, up in reversed(edges):
+            if up and handover is not None and abs(handover - cycle) <= 4:
+                self.link_cover[port][("rise", handover - cycle, outcome)] += 1
+                return
+            if not up and grant is not None and abs(grant - cycle) <= 4:
+                self.link_cover[port][("fall", grant - cycle, outcome)] += 1
+                return
+
     def finish_discards(self):
         for port in range(NUM_PORTS):
-            while self.tx[port] and self.env.link_was_down(port, self.tx[port][0].sent_cycle):
-                head = self.tx[port].popleft()
-                self.discarded[port] += 1
-                self.env.count(port, {"tx_link_down_discard": 1})
-                self.two_step.discarded(port, head.record, self.env.cycle or 0)
+            while self.tx[port] and self.may_discard(
+                port, self.tx[port][0], quiet=self.egress_expected(port, self.tx[port][0], 0).action == engine.DROP
+            ):
+                self.link_discard(port, self.tx[port].popleft())
             while self.tx[port] and self.egress_expected(port, self.tx[port][0], 0).action == engine.DROP:
                 head = self.tx[port].popleft()
                 self.follow_up_dropped(port, head, self.egress_expected(port, head, 0))
@@ -911,6 +1006,12 @@ class TopEnv:
         self.apb = Apb(self)
         self.link = (1 << NUM_PORTS) - 1
         self.link_history = [[] for _ in range(NUM_PORTS)]
+        self.link_start = self.link
+        self.link_edges = [[] for _ in range(NUM_PORTS)]
+        self.link_plan = defaultdict(list)
+        self.fall_time = 0
+        self.first_beat = [True] * NUM_PORTS
+        self.handovers = [[] for _ in range(NUM_PORTS)]
         self.captures = 0
         self.pps_rises = []
         self.irq_trace = {}
@@ -998,6 +1099,7 @@ class TopEnv:
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
+            self.fall_time = get_sim_time("ps")
             self.ticks += 1
             ready = resolved(dut.engine_ready)
             if ready is None:
@@ -1011,12 +1113,16 @@ class TopEnv:
             elif self.cycle is not None:
                 self.on_reset()
             n = self.cycle
+            for port, up in self.link_plan.pop(n, ()):
+                self.set_link(port, up)
             self.mac_rx.drive(n)
             self.mac_tx.drive(n)
             await ReadOnly()
             if n is not None and not resolved(dut.engine_ready):
                 self.on_reset()
                 continue
+            if n is not None:
+                self.watch_handover(n)
             self.mac_tx.sample(n)
             self.sample_misc(n)
 
@@ -1034,6 +1140,10 @@ class TopEnv:
         self.step_sec = self.step_ns = self.slew_word = 0
         self.pdelay = pdelay.PeerDelay(NUM_PORTS, READY_LATENCY, self.error)
         self.latency_history = [{"rx": [(-1, 0)], "tx": [(-1, 0)]} for _ in range(NUM_PORTS)]
+        self.link_start = self.link
+        self.link_edges = [[] for _ in range(NUM_PORTS)]
+        self.link_plan.clear()
+        self.first_beat = [True] * NUM_PORTS
 
     def latencies(self, port, kind, first, last):
         """Values of RX_LATENCY or TX_LATENCY that can be in force between cycles first and last."""
@@ -1243,12 +1353,55 @@ class TopEnv:
         return FrameSpec(payload=payload).build()
 
     def set_link(self, port, up):
+        # A change made from the rising edge on is first present in the next cycle
+        if self.cycle is not None and self.link >> port & 1 != bool(up):
+            late = get_sim_time("ps") - self.fall_time >= CLOCK_PS // 2
+            self.link_edges[port].append((self.cycle + int(late), bool(up)))
         self.link_history[port].append((self.cycle or 0, bool(up)))
         if up:
             self.link |= 1 << port
         else:
             self.link &= ~(1 << port)
         self.dut.link_up.value = self.link
+
+    def plan_link(self, port, up, cycle):
+        """Change link_up of a port from the falling edge of a later cycle, so that the change is in that cycle."""
+        if self.cycle is None or cycle <= self.cycle:
+            raise TestFailure(f"link change planned for cycle {cycle}, now {self.cycle}")
+        self.link_plan[cycle].append((port, up))
+
+    def link_seen(self, port, cycle, stage):
+        """Synchronized link_up for a decision in a cycle: True, False, or None inside the window.
+
+        Stage 0 judges a handover, stage 1 a slot grant, which decides one cycle later.
+        """
+        level = bool(self.link_start >> port & 1)
+        for edge, up in self.link_edges[port]:
+            if cycle >= edge + stage + 2:
+                level = up
+            elif cycle == edge + stage + 1 and up != level:
+                return None
+            else:
+                break
+        return level
+
+    def watch_handover(self, n):
+        """Cycle of each first beat taken on fab_tx, given to the oldest scoreboard frame still without one."""
+        dut = self.dut
+        for port in range(NUM_PORTS):
+            if not (resolved(getattr(dut, f"fab_tx{port}_tvalid")) and resolved(getattr(dut, f"fab_tx{port}_tready"))):
+                continue
+            first = self.first_beat[port]
+            self.first_beat[port] = bool(resolved(getattr(dut, f"fab_tx{port}_tlast")))
+            if not first:
+                continue
+            data = resolved(getattr(dut, f"fab_tx{port}_tdata"))
+            head = next((item for item in self.sb.tx[port] if item.handover is None), None)
+            if head is None or data is None or lanes(data, 0xFF)[: len(head.frame)] != head.frame[:8]:
+                continue
+            head.handover = n
+            self.handovers[port].append((n, len(head.frame)))
+            del self.handovers[port][:-16]
 
     def link_was_down(self, port, since):
         """True if link_up of the port was low at any time from cycle since on."""
