@@ -29,7 +29,7 @@ include tools/flow.mk
 # Every step runs, so one report shows everything that fails
 ci:
 	@status=0; \
-	for step in lint test elab mutants; do \
+	for step in lint test elab formal mutants; do \
 	  echo "== $$step"; \
 	  $(MAKE) --no-print-directory $$step || status=1; \
 	done; \

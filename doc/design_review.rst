@@ -3,8 +3,7 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the requirements and the plan, and it was read
 again later for the cases in the second table. Each row gives the failing case, its severity, the fix, and the test or
-run that covers it. A row marked pending is covered by a part of the engine that is not built yet. The test names are
-those of ``dv/tests``.
+run that covers it. The test names are those of ``dv/tests``, and the formal proof is ``make formal``.
 
 First review
 ------------
@@ -24,7 +23,8 @@ First review
      - high
      - The Follow_Up waits for the residence write and reads its slot before launch, and a local adder in the egress
        path forms its correction. No pipeline pass follows launch.
-     - pending (tracker): Sync and Follow_Up back to back on every port under full correction load
+     - ``top/test_two_step_corners.back_to_back_on_every_port``: 192 pairs back to back on all 8 ports with the
+       correction pipeline fully loaded, every Follow_Up bit for bit
    * - DR2
      - The ready latency left out the stamp cycle, the return cycle and the rewriter stages before the write, so
        one-step results missed beat 2.
@@ -37,29 +37,35 @@ First review
        the bridge's own offset.
      - high
      - rr is the grandmaster-to-local ratio of each domain, from a register or measured by the servo.
-     - register rr: ``top/test_pair.pair_calibrated`` and ``top/test_correction.rounding_ties`` with rr away from 1; measured rr: pending (servo)
+     - register rr: ``top/test_pair.pair_calibrated`` and ``top/test_correction.rounding_ties`` with rr away from 1;
+       measured rr: ``top/test_rate_ratio.grandmaster_ratio`` (grandmaster and bridge 200 ppm apart, ``RR_MEAS``
+       against the model, Syncs forwarded with the measured rr)
    * - DR4
      - Two bridges of this die on one link never measure neighborRateRatio, because the responder is one-step only.
      - high
      - A per-port two-step responder mode with Pdelay_Resp_Follow_Up.
-     - pending (peer delay)
+     - ``pdelay_pair/test_pdelay_pair``: two engines linked back to back in two-step responder mode,
+       neighborRateRatio within 0.2 ppm after 16 exchanges
    * - DR5
      - The servo used ``x = offset``, so a slave ahead of its master was sped up and the loop diverged.
      - high
      - ``x = -offset`` is stated in the specification, and the output is added to the increment.
-     - pending (servo)
+     - ``top/test_servo_lock`` (use case 3) and ``top/test_servo_response`` against the loop analysis in
+       ``dv/analysis``
    * - DR6
      - A duplicate Sync key superseded the live entry, and the first Sync's Follow_Up carried the second Sync's
        residence.
      - high
      - A Sync whose key is live gets no entry and marks the live entry so later lookups miss.
-     - pending (tracker)
+     - ``trk/test_directed``, ``top/test_two_step.duplicates_wrap_and_domains`` (both orders), and the formal
+       no-duplication properties
    * - DR7
      - A hashed signature collision evicted a live entry.
      - medium
      - The signature holds kind, domain, port and sequenceId exactly plus an 8-bit hash, and a colliding Sync is
        refused, never evicting.
-     - pending (tracker)
+     - ``trk/test_directed`` and ``trk/test_random_1`` with forced hash collisions, and the formal no-loss proof
+       at 4 entries with a 2-bit hash
    * - DR8
      - After a reset of the engine alone, a separate metadata channel lost its order against the data, and stale
        handles aliased new entries.
@@ -72,12 +78,14 @@ First review
      - high
      - Exchanges, pairs and windows that straddle a step are discarded. Residences no longer see steps at all, because
        they are measured on the free-running time.
-     - residence part: ``top/test_residence_clock.step_inside``; peer delay and servo: pending
+     - residence part: ``top/test_residence_clock.step_inside``; peer delay:
+       ``top/test_pdelay_faults.phc_step_during_exchanges``; servo: ``top/test_rate_ratio.step_during_pairs``.
+       Peer delay measures on the free-running time, so a step cannot disturb an exchange, and the test shows it.
    * - DR10
      - A domain table rewrite between a Sync and its Follow_Up let a Follow_Up match another domain's Sync.
      - medium
      - The tracker key holds domainNumber, and Follow_Up lookups ignore the domain table.
-     - pending (tracker)
+     - ``top/test_two_step.domain_table_rewritten``
 
 Second review
 -------------
@@ -118,17 +126,20 @@ Second review
      - high
      - Both correctionFields enter the delay equation, the engine's responder carries the fractions in them, and zero
        timestamps skip the neighborRateRatio update.
-     - pending (peer delay), rule in the specification
+     - ``top/test_pdelay`` with one-step and two-step neighbours whose turnarounds are not whole nanoseconds, and
+       ``pdelay_pair/test_pdelay_pair``
    * - SR5
      - A change of grandmaster inside a rate window, or two masters at once, corrupted the measured rate ratio and the
        servo's pairs.
      - high
      - Pairs match on sequenceId and sourcePortIdentity, and the rate window restarts when the master changes while
        the last valid ratio stays in use.
-     - pending (servo), rule in the specification
+     - ``top/test_rate_ratio.grandmaster_ratio`` (a new grandmaster restarts the window) and pairing by
+       sourcePortIdentity in the servo model
    * - SR6
      - Asymmetry calibration shifted the peer-delay stamps too, so half of it was cancelled.
      - medium
      - The asymmetry enters the stamps for residences and the servo offset only. The event record carries a
        free-running stamp without it for peer delay.
-     - residence part: ``top/test_pair.pair_calibrated`` with asymmetry set; peer-delay part: pending (peer delay)
+     - residence part: ``top/test_pair.pair_calibrated`` with asymmetry set; peer-delay part: ``top/test_pdelay``
+       with random asymmetry on every port

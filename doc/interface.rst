@@ -277,9 +277,11 @@ The link delay in force for port ``p`` is ``LINK_DELAY(p)``, or the measured mea
 ``PORT_MODE.ld_measured`` is set (0 until the first exchange completes). The rate ratio in force for domain ``d`` is
 ``DOMAIN_RR(d)``, or the ratio the servo measured when ``DOMAIN_CFG.rr_measured`` is set and a measured ratio exists.
 
-Registers that feed the record (domain table, rate ratios, port mode and calibration) are read while the frame is
-received. A write that lands while a frame is received may give that frame either the old or the new value. The order
-is free.
+Registers that feed the record are read while the frame is received: ``RX_LATENCY`` and ``ASYMMETRY`` from the
+cycle of its first beat to the cycle of its last beat, and the domain table, the rate ratios, the port mode and the
+link delay from the cycle of its first beat to the fifth cycle after its last beat, because the record is formed at the
+end of the ingress pipeline. A write whose value comes into force inside that span may give the frame either the old
+or the new value. The order is free.
 
 The ingress FIFO absorbs backpressure from the fabric. It holds 49 beats (a queue of 48 and the beat last received) of up to 6 frames, which covers the wait for
 the tracker at line rate and short pauses of the fabric. The fabric must accept at line rate on average. When it cannot take a beat, the frame in progress is cut. Its
@@ -294,8 +296,8 @@ The fabric sends frames realigned to lane 0, each with ``fab_tx_meta_valid`` and
 The metadata is the frame's ingress record as the engine sent it, with the destination mask. Within a frame the fabric
 must present a beat in every cycle in which ``fab_tx_tready`` is high, from the first beat to the last, because the MAC
 cannot pause a frame on the wire. A missing beat is a protocol violation. The engine then counts ``tx_fabric_underrun``
-and poisons the frame, and its assertions flag the violation in simulation. The granted slot of the missing beat stays empty,
-so the MAC sees a hole in the frame. Such a frame may leave with its correctionField already rewritten, and may then
+and poisons the frame, and its assertions flag the violation in simulation. The MAC sees a hole in the frame: the
+granted slot of the missing beat, or of the beat before it, stays empty. Such a frame may leave with its correctionField already rewritten, and may then
 also advance ``tx_corrected``, because the beats ahead of the gap have left before it is seen.
 
 A first beat without ``fab_tx_meta_valid`` (other than after reset, where such beats are ignored) passes its frame
@@ -330,8 +332,27 @@ whose frame was cut by the fabric 12 bytes into the PTP header passes untouched,
 changed to 300 is corrected.
 
 While the synchronized ``link_up[p]`` is low, frames for port ``p`` are taken from the fabric at one beat per cycle and
-discarded. The decision is made on the first beat, so a frame is sent or discarded whole, and each discarded frame
-advances ``tx_link_down_discard``. ``link_up`` passes through a two-stage synchronizer.
+discarded. A frame is decided once and is then sent or discarded whole, and each discarded frame advances
+``tx_link_down_discard``. Frames the engine generates itself are sent, discarded and counted in ``tx_launched`` and
+``tx_link_down_discard`` by the same rules.
+
+``link_up`` passes a two-stage synchronizer, so a change of ``link_up[p]`` first present in cycle ``k`` takes effect in
+cycle ``k + 2``, or in ``k + 3`` when the change meets the clock edge that ends cycle ``k``. Let ``a`` be the cycle in
+which the fabric hands over a frame's first beat (``fab_tx_tvalid``, ``fab_tx_tready`` and ``fab_tx_meta_valid``
+high), or in which the engine takes the first beat of a frame it generated. The outcome is then exact outside one
+cycle of freedom:
+
+* When ``link_up[p]`` falls in cycle ``k``, a frame whose start of frame is placed in a slot granted in cycle ``k + 1``
+  or earlier is sent, a frame that would start in a slot granted in cycle ``k + 3`` or later is discarded, and a frame
+  that would start in the slot granted in cycle ``k + 2`` may be either.
+* When ``link_up[p]`` rises in cycle ``k``, a frame with ``a <= k`` is discarded, a frame with ``a >= k + 2`` is sent,
+  and a frame with ``a = k + 1`` may be either. A Follow_Up copy with a handle that was still waiting for its Sync's
+  residence write in cycle ``k + 1`` is sent.
+
+For example, with ``link_up[p]`` low from cycle 100, a frame handed over in cycle 95 whose slot is granted in cycle 101
+appears on ``mac_tx`` from cycle 120 (``RL = 19``), while a frame with no slot granted by cycle 102 is discarded and
+counted. With ``link_up[p]`` high again from cycle 200, a frame handed over in cycle 200 is discarded and one handed
+over in cycle 202 is sent.
 
 Transmit stream and egress stamp
 --------------------------------
@@ -1155,7 +1176,7 @@ Where requests meet
      - the frame may see the old or the new value of the calibration, mode, domain and rate registers; the order is
        free
    * - A ``link_up`` change while a frame is sent
-     - the frame is sent or discarded whole, by the synchronized value at its first beat
+     - the frame is sent or discarded whole, by the rules under "Egress stream and metadata"
    * - A step written through ``PHC_CMD`` and a step commanded by the servo in one cycle
      - the written step is applied and the servo's is lost; the servo sees the epoch change and restarts its loop
    * - A tracker request and an egress operation on one entry in one cycle

@@ -58,7 +58,8 @@ Top level
    * - reset
      - reset in mid-traffic on all ports, then a frame and an APB access in the first cycle after release
    * - registers
-     - every register's reset value and access type, PSLVERR cases, counter clear against increment
+     - every register's reset value and access type, every RW field written and read back, every unmapped address
+       answered with PSLVERR, the wait state of every access, counter clear against increment
    * - soak
      - all 8 ports with every frame shape and class, jumbo frames, zero-idle bursts, register writes, link flaps and
        resets at random points, every frame and counter against the model
@@ -78,32 +79,58 @@ Cover points
 * a start of frame held back by the wire rule
 * a frame discarded by link down, a frame cut by overflow
 
-Cases waiting for units not built yet
--------------------------------------
+Tracker
+-------
 
-These tests come with the tracker, peer delay and the servo. They are listed here so that the rules of the
-specification carry their tests along.
+The tracker has a testbench of its own (``dv/tests/trk``) that drives all 8 request and egress ports against the
+tracker model (``dv/model/tracker.py``) and checks every answer, its order and latency, the counters and the live
+count. ``make formal`` proves the no-loss and no-duplication properties at 4 entries, 2 ports and a 2-bit hash by
+k-induction, and reaches the corner cases of the update stage in cover mode.
 
 .. list-table::
    :header-rows: 1
 
-   * - Case
-     - Test
-   * - Sync and Follow_Up back to back on every port (DR1)
-     - every Follow_Up carries its own Sync's residence, bit for bit
-   * - duplicate Sync keys in both orders (DR6), hash collision (DR7), domain table rewrite (DR10)
-     - no Follow_Up takes another Sync's residence; refusals counted
-   * - two engines linked in two-step responder mode (DR4)
-     - neighborRateRatio within 0.2 ppm after 16 exchanges
-   * - responder with zero timestamps and the turnaround in the correctionFields (SR4)
-     - meanLinkDelay within 0.5 ns; neighborRateRatio not updated
-   * - sub-nanosecond t2 and t3 from a two-step responder (SR4)
-     - meanLinkDelay within 0.5 ns with turnarounds that are not whole nanoseconds
-   * - change of grandmaster inside a rate window, and two masters at once (SR5)
-     - rr stays at the last valid value until the new window is full; no pair joins two masters
-   * - link asymmetry of 10 ns with the asymmetry register set (SR6)
-     - meanLinkDelay gives the mean, and the servo offset is right
-   * - PHC step during open exchanges and pairs (DR9)
-     - link delay and rr unchanged afterwards
-   * - servo sign (DR5) and grandmaster ratio (DR3)
-     - lock of use case 3; measured rr matches the model with the grandmaster at +100 ppm and the bridge at -100 ppm
+   * - Test
+     - Checks
+   * - directed
+     - 256 live entries, then refusals for a full table, a hash collision and an ambiguous key; duplicate keys in both
+       orders; sequenceId wrap; requests and egress operations on one entry in the same and neighbouring cycles
+   * - aging
+     - entries age out inside their window of ticks and never before it
+   * - random mixes
+     - four seeds of about 40,000 cycles each: plain traffic, aging with collisions and duplicates, a table held full,
+       and misuse of slots (reads of unstamped and already read slots, stale handles)
+   * - reset
+     - resets in mid-traffic, one with the table full, and requests in the first cycle after release
+
+Two-step forwarding, peer delay and servo at the top level
+----------------------------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Checks
+   * - two-step forwarding (``test_two_step``)
+     - use case 2: 256 pending Syncs over 4 domains and 8 ports, Follow_Ups delayed behind other traffic, lost
+       Follow_Ups aging out, duplicate keys in both orders, a hash collision, sequenceId wrap, equal sequenceIds in two
+       domains, the domain table rewritten between a Sync and its Follow_Up (DR10); every Follow_Up copy bit for bit,
+       the tracker counters and ``TRK_LIVE``
+   * - two-step corners (``test_two_step_corners``)
+     - a Follow_Up ahead of its Sync's last copy, a link down throughout, going down or coming up between Sync and
+       Follow_Up, Sync and Follow_Up back to back on every port under full correction load (DR1)
+   * - peer delay (``test_pdelay``, ``test_pdelay_faults``)
+     - use case 4: neighbours at up to 100 ppm on links of 20 to 500 ns, one-step and two-step, L2 and UDP, every
+       generated frame bit for bit, ``MEAN_LINK_DELAY`` and ``NRR`` against the model; a missing response, a full
+       responder queue, a PHC step during open exchanges (DR9)
+   * - two engines (``pdelay_pair``)
+     - two engines linked back to back in two-step responder mode (DR4)
+   * - servo (``test_servo_lock``, ``test_servo_response``, ``test_servo``)
+     - use case 3 with a one-step and a two-step grandmaster; the step responses against the loop analysis
+       (``dv/analysis/servo_loop.py``); outlier runs, the clamp, steps, a pair that straddles a step
+   * - rate ratio (``test_rate_ratio``)
+     - the measured rr of a domain against the model, a new grandmaster, Syncs forwarded with the measured rr (DR3),
+       a PHC step between Sync and Follow_Up (DR9)
+   * - egress pause (``test_egress_pause``)
+     - the MAC withholding slots while the fabric sends back to back, no beat lost or duplicated when
+       ``fab_tx_tready`` falls

@@ -7,25 +7,26 @@ the domain's rate ratio and rounded half to even at 2^-16 ns. A hardware clock k
 free-running time base measures the residences, so that steering the clock never disturbs the time the bridge forwards.
 
 ```
-                 +-----------+     ingress FIFO      record in band
- MAC rx x8 ----->| gi_parse  |----------------------------------------> fabric ingress x8
- (SOF tag)       |  classify |
-                 |  stamp    |<------------+
-                 +-----------+             | time history
-                                     +-----------+      +-----------+
- APB4 ------------------------------>|  gi_regs  |----->|  gi_phc   |---> pps_out, cycle_count
- irq <-------------------------------|           |<-----| PHC, FRT  |<--- capture_in x2
-                                     +-----------+      +-----------+
-                                                              | FRT of the granted slot
-                 +-----------+   delay line   +----------+    |
- fabric egress ->| gi_egress |--------------->| gi_patch |----+----------> MAC tx x8
- x8 (metadata)   |  slots    |                | CF, FCS  |         (ready latency RL = 19)
-                 |  stamp    |                +----------+
-                 +-----------+                     ^
-                       |  request   +----------+   | result
-                       +----------->|  gi_rtc  |---+
-                                    | 8-way RR |
-                                    +----------+
+ MAC rx x8 ---> gi_parse ------ frames, record in band -------------------> fabric ingress x8
+ (SOF tag)      classify, stamp
+                  |     ^  alloc / lookup, handle
+                  |     +----------------------------> gi_trk: 256 entries,
+                  |                                    residence slots per port
+                  | event records                           ^
+                  v                                         | stamp / read / release
+             gi_pdly    gi_servo                            |
+                |          | frequency word, step, rr       |
+                |          v                                |
+                |       gi_regs <--- APB4, ---> irq         |
+                |          | configuration, commands        |
+                |          v                                |
+                |       gi_phc: PHC, FRT ---> pps_out, capture_in, cycle_count
+                |          | time of the granted slot       |
+                v          v                                |
+ fabric egress ---> gi_egress -------- delay line --------> gi_patch ---> MAC tx x8
+ x8 (metadata)      slots, stamp, Follow_Up hold  \              ^         (RL = 19)
+                    generated frames first         +-> gi_rtc ---+
+                                                       8-way round robin
 ```
 
 The specification of everything seen at the ports and registers is [doc/interface.rst](doc/interface.rst). The
@@ -44,27 +45,42 @@ These work and are tested at the top level on both simulators:
 - One-step transparent clocking of Sync, Delay_Req, Pdelay_Req and Pdelay_Resp over Layer 2 and UDP/IPv4:
   `CF_out = sat64(RHE(CF_in + R * rr + LD))`, exact to 2^-16 ns, with the poison cases (residence negative or over
   16.7 ms, missing stamp, rate ratio out of range) emitted with a wrong FCS.
+- Two-step transparent clocking: a 256-entry tracker keyed by kind, domainNumber, port, sourcePortIdentity and
+  sequenceId, with a flop signature compared across all entries and confirmed by one key RAM read, residence slots
+  per egress port, the Follow_Up held before launch and updated by a local adder, refusal of duplicate and colliding
+  keys, aging, and Pdelay_Resp/Pdelay_Resp_Follow_Up forwarding on end-to-end ports. The tracker's no-loss and
+  no-duplication properties are proved at reduced size.
+- Peer delay on every port in Layer 2 or UDP/IPv4: Pdelay_Req timers, one-step and two-step responders with generated
+  frames, meanLinkDelay with a programmable averager, neighborRateRatio over a programmable window, timeouts.
+- A servo per domain: Sync/Follow_Up pairing on the upstream port, the rate ratio to the grandmaster (usable as the
+  domain's rr for residences), and for the slave domain the fixed-point PI
+  `y[k] = y[k-1] + a x[k] - b x[k-1]` with `x = -offset`, clamp, outlier rejection and step threshold, driving the
+  PHC frequency word.
 - Transmit slots with a ready latency derived from the pipeline depths, with an assertion that every result arrives in
   time, and the engine's own account of wire time so that no start of frame is placed before the wire is free.
 - correctionField rewrite across word boundaries, UDP checksum zeroed, FCS updated so that a bad input FCS stays bad.
-- Link-down discard of whole frames, resynchronization after reset on the first beat with metadata, `engine_ready`.
+- Link-down discard of whole frames with a stated one-cycle window, resynchronization after reset on the first beat with
+  metadata, `engine_ready`.
 - Hardware clock with frequency word, slew, step with epoch, staged seconds carry, PPS, two captures and a snapshot
-  read; a free-running time base for all residences.
-- APB4 registers for the port modes and calibration, domain table and rate ratios, the clock commands, captures,
-  PPS and capture interrupts, and 17 saturating counters per port.
+  read; a free-running time base for all residences, peer-delay intervals and rate ratios.
+- APB4 registers with one wait state, registered outputs and no input-to-output path at any port: port modes and
+  calibration, domain table and rate ratios, peer delay, servo and tracker settings and measurements, the clock
+  commands, captures, PPS and capture interrupts, 24 saturating counters per port and 15 global counters.
 
-Not built yet: the two-step tracker and Follow_Up forwarding, peer delay, the servo, and the remaining registers and
-interrupts. Two-step frames pass through untouched and are counted.
+Not built yet: the interrupts of the servo, peer delay and the tracker, and the rest of the register map's
+interrupt sources.
 
 ## Running
 
 | Command | What it does |
 |---|---|
-| `make ci` | the test command: lint, test, elab and mutants, every step even when one fails |
+| `make ci` | the test command: lint, test, elab, formal and mutants, every step even when one fails |
 | `make lint` | Verilator `-Wall`, slang and the Verible format check on `rtl/gi.f` |
 | `make test` | every cocotb test module of `dv/tests/*` on the simulator and under Verilator, in parallel |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
+| `make formal` | the tracker's no-loss and no-duplication proof at reduced size, and its cover traces |
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` of the units listed in `MUTANT_UNITS` |
+| `make synth` | synthesis of the whole design for ASAP7 at 425 MHz with its timing report (not part of `make ci`) |
 
 `.ci/run` installs the Debian and Python packages and runs `make ci`. The tools, their versions and which one runs
 each step are listed in [tools/README.rst](tools/README.rst).
@@ -75,35 +91,66 @@ each step are listed in [tools/README.rst](tools/README.rst).
 |---|---|---|
 | correction pipeline, random cases (`make test`, `rtc/test_random_*`) | 100,000 cases, 0 mismatches, latency 8 cycles, longest wait 7 | every result equal to the model |
 | 64 hops of real per-hop results (`make test`, `rtc/test_bias`) | mean accumulated error +0.87 fs over 1,024 chains, worst chain -113 fs | under 1 ns of bias |
-| top-level tests (`make test`, `top/*`, `underrun/*`) | 61 tests, all passing on both simulators | every corrected field bit for bit, every frame's FCS |
+| two-step Syncs in flight (`make test`, `top/test_two_step.pending_256`) | 256 pending over 4 domains and 8 ports, every Follow_Up copy bit for bit, lost Follow_Ups aged out to 0 live | use case 2, no entry lost or used twice |
+| tracker unit, random mixes (`make test`, `trk/test_random_*`) | 4 seeds of 40,000 to 56,000 cycles, 0 mismatches, answers 3 cycles after the handshake | every answer equal to the model |
+| tracker proof (`make formal`) | no loss and no duplication proved by k-induction at depth 3 (4 entries, 2 ports, 2-bit hash), 10 cover traces reached | unbounded proof at small size |
+| locked slave clock (`make test`, `top/test_servo_lock`, `top/test_servo_lock_two_step`) | locked at interval 1 (after one step), peak true offset 2.107 ns (one-step grandmaster +100 ppm) and 2.464 ns (two-step, -100 ppm) over 64 intervals | lock within 32 intervals, peak within 6 ns |
+| servo step response (`make test`, `top/test_servo_response`) | largest offset error against the loop analysis 0.0010 ns (offset step) and 0.0001 ns (frequency step) | the response of the analysis |
+| peer delay on every port (`make test`, `top/test_pdelay`) | after 16 exchanges meanLinkDelay within 0.059 ns and neighborRateRatio within 0.023 ppm, links of 20 to 500 ns, neighbours within 100 ppm | 0.5 ns and 0.2 ppm |
+| two engines back to back (`make test`, `pdelay_pair/test_pdelay_pair`) | meanLinkDelay within 0.044 ns, neighborRateRatio within 0.022 ppm | 0.2 ppm after 16 exchanges |
 | start of frame after back-to-back short frames (`make test`, `top/test_linerate`) | every start meets the wire rule, mean 0.70 cycles after the earliest allowed | no start before the wire is free |
-| mutants of the units built (`make mutants`) | 18 rows: 17 killed, 1 waived as equivalent | every row killed or proved equivalent, at most two waived |
+| synthesis at 425 MHz, slow corner (`make synth`) | worst setup slack -162.6 ps by netlist timing, -2.6 ps by the layout estimate; 782,247 cells, 196,511 registers, 126,602 um2, 12 RAM macros; 0 input-to-output paths | no negative slack, no input-to-output path |
+| mutants (`make mutants`) | 30 rows: 25 killed, 5 waived | every row killed or proved equivalent, at most two waived |
 
-The whole of `.ci/run` (install, lint, 144 test runs, elab and the mutants) took 4 min 20 s on 8 cores.
+TEST_SUMMARY_LINE
 
 ## Known issues
 
+- Timing at 425 MHz is not met after two rounds of pipelining (`make synth`, slow corner, netlist timing): gi_patch
+  -162.6 ps (FCS update), gi_egress -143.2 ps (wire accounting), the egress look-ahead queue -111.7 ps from
+  `mac_tx_slot_subns`, gi_parse -86.8 ps (ingress FCS), gi_pdly -23.8 ps (generated frame CRC). The layout estimate
+  is -2.6 ps. Worst paths move by up to 100 ps between runs as synthesis trades slack for area.
+- The ASAP7 RAM macros have typical-corner timing models only, and there are no simulation models for them, so no
+  netlist with macros is simulated or checked for equivalence. Layout, equivalence checks and gate-level simulation
+  (`make pnr`) are not built yet.
+- Five mutant rows are waived where the limit is two (M015, M021, M026, M027, M029). Each fault is invisible at the
+  ports, and the reasons rest on reading the code: the eqy run on M026 did not finish, and M027 and M029 differ only
+  in a reset value, which was not checked with a sequential proof.
+- `top/test_link.link_window_edges` fails and is listed as a known test failure: it does not reach two of the four
+  edges of the link-down window (a discard just after a fall, and a frame handed over in the cycle of a rise), so the
+  check that a discard one frame early or late fails the tests has not been made. The scoreboard itself judges every
+  frame outside the window exactly, except generated frames, Follow_Up copies waiting for their Sync's residence, and
+  discards that do not directly follow a sent frame, which it judges loosely.
+- With a random start state, some seeds fire an assertion at the first clock edge in reset (`gi_ram_1r1w`
+  `a_waddr_range`, `gi_top` `a_quiet_in_reset`, `gi_regs` `a_pready_reset`). CI runs seed 1. The cause is not found.
+- `gi_trk.sv` holds about 670 lines of logic, past the house limit of about 600.
+- A Follow_Up directly behind its Sync waits about 16 cycles longer than L + 4, because the residence is stored only at
+  the Sync's last beat, so that a Sync poisoned by an underrun stores nothing.
+- The specification gives no bound on how long peer delay takes to publish a measurement or to answer. With all 8
+  ports completing together, NRR was seen up to about 1,100 cycles late, and a two-step Pdelay_Resp_Follow_Up up to
+  about 1,140 cycles after its Pdelay_Resp, so a neighbour with a timeout under about 2,000 cycles would time out.
+- neighborRateRatio uses `t3 + CF_follow_up`, which is the responder's time only if the responder carries exactly
+  the fraction of t3 in that field.
+- The servo tests take the cycle in which a new frequency word comes into force from the design's own snapshot, run
+  one seed, never reset in the middle of a run, and never provoke `servo_evt_overflow`.
+- The soak keeps Pdelay_Req off peer-to-peer ports, so generated frames are not mixed into it. They are covered by the
+  peer-delay suites and `top/test_corners`.
+- A 4-bit handle generation lets a stale handle alias its entry after 16 reuses, which the handle format allows.
 - R of 2^40 or more cannot be reached at the top level in simulated time. The limit is tested at the correction
   pipeline's own testbench only.
-- Around a link-down change the scoreboard accepts either outcome for frames near the window's edges, so an early
-  discard there would pass. The discard counter is still checked exactly.
 - Register bits that the specification does not name are not checked to read 0.
-- A fabric gap of more than about six cycles between a frame's PTP header beat and the fifth beat after it leaves
-  the egress walk without the frame's length when it must decide, so the frame is treated as a header mismatch and is
-  also poisoned for the underrun. No test provokes this.
-- The frame decode by a protocol dissector is not run yet.
-- The design has not been synthesized against the 425 MHz target with a make target yet (no `make synth`), and the
-  RAM wrapper is not mapped to the ASAP7 macros. Ports with a combinational path to another port (`paddr` to
-  `prdata`, `mac_tx_tready` to `fab_tx_tready`) need their input and output delays budgeted together.
-- Line and branch coverage, formal proofs and layout are not run yet.
+- Interrupts of the servo, peer delay and the tracker are not built. The interrupt status holds PPS and the captures.
+- Line and branch coverage and the protocol dissector check are not run yet.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | the design, `gi.f` file list, `common/` shared modules, `lint/` waivers |
-| `dv/model/` | Python reference model |
+| `dv/model/` | Python reference model, `dv/analysis/` the servo loop analysis |
 | `dv/tests/` | cocotb test suites, `dv/tb/` the top-level wrapper, `dv/mutants/` mutant table and scripts |
 | `doc/` | specification, design review, test plan |
+| `formal/` | the tracker's proof harness |
+| `syn/` | synthesis constraints and settings |
 | `include/` | C register header |
 | `tools/` | tool commands and versions |
