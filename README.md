@@ -121,8 +121,11 @@ TEST_SUMMARY_LINE
   check that a discard one frame early or late fails the tests has not been made. The scoreboard itself judges every
   frame outside the window exactly, except generated frames, Follow_Up copies waiting for their Sync's residence, and
   discards that do not directly follow a sent frame, which it judges loosely.
-- With a random start state, some seeds fire an assertion at the first clock edge in reset (`gi_ram_1r1w`
-  `a_waddr_range`, `gi_top` `a_quiet_in_reset`, `gi_regs` `a_pready_reset`). CI runs seed 1. The cause is not found.
+- With a random start state, some seeds fire an assertion at the first clock edge in reset. The likely cause, not
+  confirmed, is a synchronized reset that starts low and so never falls, leaving the flops in their random state until
+  the first clock edge, where an assertion samples it (`gi_ram_1r1w` `a_waddr_range`, `gi_top`
+  `a_quiet_in_reset`, `gi_regs` `a_pready_reset`). Under Verilator at seed 1 this stops
+  `pdelay_pair/test_pdelay_pair`, which is listed as a known test failure there; it passes on the simulator.
 - `gi_trk.sv` holds about 670 lines of logic, past the house limit of about 600.
 - A Follow_Up directly behind its Sync waits about 16 cycles longer than L + 4, because the residence is stored only at
   the Sync's last beat, so that a Sync poisoned by an underrun stores nothing.
