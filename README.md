@@ -102,7 +102,7 @@ each step are listed in [tools/README.rst](tools/README.rst).
 | synthesis at 425 MHz, slow corner (`make synth`) | worst setup slack -162.6 ps by netlist timing, -2.6 ps by the layout estimate; 782,247 cells, 196,511 registers, 126,602 um2, 12 RAM macros; 0 input-to-output paths | no negative slack, no input-to-output path |
 | mutants (`make mutants`) | 30 rows: 25 killed, 5 waived | every row killed or proved equivalent, at most two waived |
 
-The whole of `.ci/run` (install, lint, 218 test runs of 23 top-level modules and the rtc, tracker, underrun and
+The whole of `.ci/run` (install, lint, 218 test cases in 23 top-level modules and the rtc, tracker, underrun and
 two-engine suites on both simulators, elab, formal and the 30 mutants) took 18 min 35 s on 8 cores: 215 passed,
 0 failed, 3 known failures.
 
