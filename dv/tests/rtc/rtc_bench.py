@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from correction import Kind, Result, correct, to_signed
+from structs import pack, unpack
 
 NUM_PORTS = 8
 LATENCY = 8
@@ -37,22 +38,6 @@ RSP_FIELDS = (
 REQ_BITS = sum(width for _, width in REQ_FIELDS)
 RSP_BITS = sum(width for _, width in RSP_FIELDS)
 
-
-def pack(fields, values):
-    """Packed struct word from a mapping of field values."""
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (int(values[name]) & ((1 << width) - 1))
-    return word
-
-
-def unpack(fields, word):
-    """Field values of a packed struct word."""
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
 
 
 def seed(default):

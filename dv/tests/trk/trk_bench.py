@@ -18,6 +18,7 @@ from tracker import (
     Outcome,
     Tracker,
 )
+from structs import pack, unpack
 
 CLOCK_NS = 10
 DETAIL_LIMIT = 30
@@ -56,20 +57,6 @@ CNT_BITS = sum(width for _, width in CNT_FIELDS)
 AGE_LIMIT_BITS = 16
 LIVE_BITS = 9
 
-
-def pack(fields, values):
-    word = 0
-    for name, width in fields:
-        word = (word << width) | (int(values[name]) & ((1 << width) - 1))
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, width in reversed(fields):
-        values[name] = word & ((1 << width) - 1)
-        word >>= width
-    return values
 
 
 def lane(word, index, width):
