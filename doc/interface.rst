@@ -744,6 +744,11 @@ than ``0xF`` are answered with PSLVERR and change nothing. Reads of unmapped add
      - RO
      - 0x00130408
      - [7:0] ports, [11:8] domains, [23:16] rl
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - [7:0] ``link_up`` of each port after its synchronizer
    * - 0x010
      - ``PHC_TIME_SEC_LO``
      - RO
@@ -828,7 +833,7 @@ than ``0xF`` are answered with PSLVERR and change nothing. Reads of unmapped add
      - ``INT_STATUS``
      - W1C
      - 0
-     - bit 0 pps, bit 1 capture 0, bit 2 capture 1
+     - see the interrupt table
    * - 0x084
      - ``INT_ENABLE``
      - RW
@@ -1017,6 +1022,65 @@ snapshot, and returns the snapshot seconds. The other snapshot registers return 
 
 ``irq`` is high while any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``. It follows the registers with one cycle
 of delay.
+
+The ``INT_STATUS`` bits from 4 up are set by the events that advance the named counters, saturated or not. Such a
+bit reads 1 from the cycle in which the counter would first read its new value. A bit stays set until software writes
+1 to it. Bits not in the table
+read 0 and ignore writes, in ``INT_STATUS`` and ``INT_ENABLE`` alike.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set by
+   * - 0
+     - ``pps``
+     - a rise of ``pps_out``
+   * - 1, 2
+     - ``capture0``, ``capture1``
+     - a new stamp in ``CAP0`` or ``CAP1``
+   * - 4
+     - ``servo_sample``
+     - ``servo_samples``
+   * - 5
+     - ``servo_outlier``
+     - ``servo_outliers``
+   * - 6
+     - ``servo_step``
+     - ``servo_steps``
+   * - 7
+     - ``servo_clamped``
+     - ``servo_clamped``
+   * - 8
+     - ``trk_refused``
+     - ``trk_refused_full``, ``trk_refused_collision``
+   * - 9
+     - ``trk_ambiguous``
+     - ``trk_ambiguous``
+   * - 10
+     - ``trk_aged``
+     - ``trk_aged``
+   * - 11
+     - ``trk_stale``
+     - ``trk_stale``
+   * - 12
+     - ``rx_error``
+     - ``rx_truncated``, ``rx_malformed``, ``rx_mac_error``, ``rx_fcs_error``, ``rx_overflow`` and
+       ``rx_stamp_missing`` of any port
+   * - 13
+     - ``tx_error``
+     - ``tx_fabric_underrun``, ``tx_header_mismatch``, ``tx_metadata_missing``, ``tx_poisoned``, ``tx_saturated`` and
+       ``tx_follow_up_dropped`` of any port
+   * - 14
+     - ``evt_overflow``
+     - ``pdly_evt_overflow`` of any port, ``servo_evt_overflow``
+   * - 16 + p
+     - ``pdly_update(p)``
+     - ``pdly_exchanges`` of port p
+   * - 24 + p
+     - ``pdly_timeout(p)``
+     - ``pdly_timeouts`` of port p
 
 Counters are 32 bits, saturate at 2^32 - 1, and clear on any write. Indices 24 to 31 of each port and 15 to 31 of
 the global counters are unmapped. A counter may advance by more than one in a cycle where several events meet.
