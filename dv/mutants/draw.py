@@ -212,6 +212,7 @@ def shuffled(items, count, random_source):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--control", type=int, help="control rows of the draw, half of --count unless given")
     parser.add_argument("--seed", default="1588")
     parser.add_argument("--table", type=Path, default=Path("dv/mutants/mutants.tsv"))
     parser.add_argument("--work", type=Path, default=Path("build/mutants"))
@@ -251,7 +252,8 @@ def main():
             faults[key] = (operator, new_code + text[len(code):], text)
             candidates[kind_of(code)].append(key)
 
-    control_count = min(args.count // 2, len(candidates["control"]))
+    wanted = args.count // 2 if args.control is None else min(args.control, args.count)
+    control_count = min(wanted, len(candidates["control"]))
     data_count = min(args.count - control_count, len(candidates["data"]))
     control_count = min(args.count - data_count, len(candidates["control"]))
     drawn = [("control", key) for key in shuffled(candidates["control"], control_count, random_source)]
