@@ -15,7 +15,7 @@ cover: depth 40
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS -DFORMAL gi_pkg.sv gi_fifo.sv gi_ram_1p.sv gi_ram_1r1w.sv gi_rr_arb.sv gi_trk_free.sv gi_trk_age.sv gi_trk_egress.sv gi_trk.sv gi_trk_formal_pkg.sv gi_trk_formal.sv --top gi_trk_formal
+read_slang -DSYNTHESIS -DFORMAL gi_pkg.sv gi_fifo.sv gi_ram_1p.sv gi_ram_1r1w.sv gi_rr_arb.sv gi_trk_free.sv gi_trk_age.sv gi_trk_egress.sv gi_trk_lookup.sv gi_trk.sv gi_trk_formal_pkg.sv gi_trk_formal.sv --top gi_trk_formal
 prep -top gi_trk_formal
 
 [files]
@@ -27,6 +27,7 @@ prep -top gi_trk_formal
 ../rtl/gi_trk_free.sv
 ../rtl/gi_trk_age.sv
 ../rtl/gi_trk_egress.sv
+../rtl/gi_trk_lookup.sv
 ../rtl/gi_trk.sv
 gi_trk_formal_pkg.sv
 gi_trk_formal.sv

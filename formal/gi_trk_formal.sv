@@ -135,37 +135,42 @@ module gi_trk_formal
   assign stage_valid = {
     u_trk.update_valid_q,
     u_trk.commit_valid_q,
-    u_trk.confirm_valid_q,
-    u_trk.fetch_valid_q,
-    u_trk.encode_valid_q,
-    u_trk.compare_valid_q
+    u_trk.u_lookup.confirm_valid_q,
+    u_trk.u_lookup.fetch_valid_q,
+    u_trk.u_lookup.encode_valid_q,
+    u_trk.u_lookup.compare_valid_q
   };
   assign stage_sig = {
     u_trk.update_q.sig,
     u_trk.commit_q.sig,
-    u_trk.confirm_q.sig,
-    u_trk.fetch_q.sig,
-    u_trk.encode_q.sig,
-    u_trk.compare_q.sig
+    u_trk.u_lookup.confirm_q.sig,
+    u_trk.u_lookup.fetch_q.sig,
+    u_trk.u_lookup.encode_q.sig,
+    u_trk.u_lookup.compare_q.sig
   };
   assign stage_key = {
     u_trk.update_q.request.key,
     u_trk.commit_q.request.key,
-    u_trk.confirm_q.request.key,
-    u_trk.fetch_q.request.key,
-    u_trk.encode_q.request.key,
-    u_trk.compare_q.request.key
+    u_trk.u_lookup.confirm_q.request.key,
+    u_trk.u_lookup.fetch_q.request.key,
+    u_trk.u_lookup.encode_q.request.key,
+    u_trk.u_lookup.compare_q.request.key
   };
   assign stage_hit = {
     u_trk.update_q.hit,
     u_trk.commit_q.hit,
-    u_trk.confirm_q.hit,
-    u_trk.fetch_q.hit,
-    u_trk.encode_q.hit && |u_trk.encode_match_q,
+    u_trk.u_lookup.confirm_q.hit,
+    u_trk.u_lookup.fetch_q.hit,
+    u_trk.u_lookup.encode_q.hit && |u_trk.u_lookup.encode_match_q,
     1'b0
   };
   assign stage_index = {
-    u_trk.update_q.index, u_trk.commit_q.index, u_trk.confirm_q.index, u_trk.fetch_q.index, u_trk.encode_index, 2'd0
+    u_trk.update_q.index,
+    u_trk.commit_q.index,
+    u_trk.u_lookup.confirm_q.index,
+    u_trk.u_lookup.fetch_q.index,
+    u_trk.u_lookup.encode_index,
+    2'd0
   };
   assign stage_key_equal = {u_trk.update_q.key_equal, u_trk.commit_q.key_equal, 4'd0};
 
@@ -178,7 +183,7 @@ module gi_trk_formal
   assign lowest = u_trk.u_free.lowest_q;
 
   for (genvar entry = 0; entry < Entries; entry++) begin : g_key
-    assign stored_key[entry] = u_trk.u_key.g_flops.mem[entry];
+    assign stored_key[entry] = u_trk.u_lookup.u_key.g_flops.mem[entry];
   end
 
   for (genvar position = 0; position < CandidateDepth; position++) begin : g_candidate
@@ -253,9 +258,10 @@ module gi_trk_formal
       end
 
       // The encode stage holds at most one match, and the key RAM output serves the confirm stage
-      assert ((u_trk.encode_match_q & (u_trk.encode_match_q - 1'b1)) == '0);
-      if (u_trk.confirm_valid_q && u_trk.confirm_q.hit && !killed(u_trk.confirm_q.index)) begin
-        assert (u_trk.stored_key == stored_key[u_trk.confirm_q.index]);
+      assert ((u_trk.u_lookup.encode_match_q & (u_trk.u_lookup.encode_match_q - 1'b1)) == '0);
+      if (u_trk.u_lookup.confirm_valid_q && u_trk.u_lookup.confirm_q.hit
+          && !killed(u_trk.u_lookup.confirm_q.index)) begin
+        assert (u_trk.u_lookup.stored_key == stored_key[u_trk.u_lookup.confirm_q.index]);
       end
       for (int port = 0; port < FormalPorts; port++) begin
         assert (u_trk.u_egress.on_request_q[port] == (u_trk.u_egress.egr_q[port].handle.index == u_trk.update_q.index));

@@ -26,6 +26,7 @@ rtl/gi_rtc.sv
 rtl/gi_trk_free.sv
 rtl/gi_trk_age.sv
 rtl/gi_trk_egress.sv
+rtl/gi_trk_lookup.sv
 rtl/gi_trk.sv
 rtl/gi_pdly_mul.sv
 rtl/gi_pdly_gen.sv

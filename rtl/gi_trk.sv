@@ -80,28 +80,6 @@ module gi_trk
     return {key.kind, key.domain_num, key.port, key.seq_id, hash};
   endfunction
 
-  function automatic logic [PortSelW-1:0] port_of(input port_mask_t onehot);
-    logic [PortSelW-1:0] port;
-    port = '0;
-    for (int index = 0; index < Ports; index++) begin
-      if (onehot[index]) begin
-        port = port | PortSelW'(index);
-      end
-    end
-    return port;
-  endfunction
-
-  function automatic index_t index_of(input logic [Entries-1:0] onehot);
-    index_t entry;
-    entry = '0;
-    for (int index = 0; index < Entries; index++) begin
-      if (onehot[index]) begin
-        entry = entry | IndexW'(index);
-      end
-    end
-    return entry;
-  endfunction
-
   // Entry state
   logic [Entries-1:0] live;
   logic [Entries-1:0][GenW-1:0] generation;
@@ -117,179 +95,51 @@ module gi_trk
   logic [KillSlots-1:0] killed_valid_q;
   index_t [KillSlots-1:0] killed_index_q;
 
-  // Stages of the lookup pipeline
-  logic pick_valid;
-  stage_t pick;
-  stage_t compare_q;
-  logic compare_valid_q;
-  stage_t encode_q;
-  logic encode_valid_q;
-  logic [Entries-1:0] encode_match_q;
-  stage_t fetch_q;
-  logic fetch_valid_q;
-  stage_t confirm_q;
-  logic confirm_valid_q;
+  //--------------------------------------------------------------------------------------------
+  // Lookup pipeline. A request is picked, compared with every signature and confirmed on its
+  // stored key, and then waits at commit for admission. It reaches the update one cycle after.
+
+  sig_t [Ports-1:0] port_sig;
   stage_t commit_q;
   logic commit_valid_q;
   stage_t update_q;
   logic update_valid_q;
-
-  logic admit;
-  logic advance;
-
-  // A hit on an entry the last update freed is dropped
-  logic encode_gone;
-  logic fetch_gone;
-  logic confirm_gone;
-  logic commit_gone;
   logic update_gone;
-
-  //--------------------------------------------------------------------------------------------
-  // Pick: one waiting request per cycle in round-robin order. A port whose signature is already
-  // in the pipeline waits, so two requests never look up one signature at once.
-
-  sig_t [Ports-1:0] port_sig;
-  port_mask_t in_flight;
-  port_mask_t conflict;
-  port_mask_t eligible;
-  port_mask_t grant;
-
-  always_comb begin
-    for (int port = 0; port < Ports; port++) begin
-      port_sig[port] = signature(req[port].key);
-      conflict[port] = (compare_valid_q && compare_q.sig == port_sig[port])
-                    || (encode_valid_q && encode_q.sig == port_sig[port])
-                    || (fetch_valid_q && fetch_q.sig == port_sig[port])
-                    || (confirm_valid_q && confirm_q.sig == port_sig[port])
-                    || (commit_valid_q && commit_q.sig == port_sig[port]);
-    end
-  end
-
-  assign eligible = advance ? (req_valid & ~in_flight & ~conflict) : '0;
-
-  gi_rr_arb #(
-    .Width(Ports)
-  ) u_arb (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .req  (eligible),
-    .grant(grant)
-  );
-
-  always_comb begin
-    pick = '0;
-    for (int port = 0; port < Ports; port++) begin
-      if (grant[port]) begin
-        pick.request = pick.request | req[port];
-        pick.sig     = pick.sig | port_sig[port];
-      end
-    end
-    pick.port  = port_of(grant);
-    pick_valid = |grant;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_flight <= '0;
-    end else begin
-      in_flight <= (in_flight | grant) & ~req_ready;
-    end
-  end
-
-  //--------------------------------------------------------------------------------------------
-  // Lookup pipeline: compare all signatures, encode the hit, fetch its key, confirm the key,
-  // and hold the request at commit until it can take effect. Every stage checks its hit
-  // against the entries freed by the last update.
-
-  logic [Entries-1:0] compare_match;
-  logic encode_any;
-  index_t encode_index;
-  index_t key_read_index;
-  key_t stored_key;
+  logic admit;
   logic key_write;
   index_t key_write_index;
 
   always_comb begin
-    for (int entry = 0; entry < Entries; entry++) begin
-      compare_match[entry] = live[entry] && entry_sig[entry] == compare_q.sig;
+    for (int port = 0; port < Ports; port++) begin
+      port_sig[port] = signature(req[port].key);
     end
   end
 
-  assign encode_any   = |encode_match_q;
-  assign encode_index = index_of(encode_match_q);
-
-  always_comb begin
-    encode_gone  = 1'b0;
-    fetch_gone   = 1'b0;
-    confirm_gone = 1'b0;
-    commit_gone  = 1'b0;
-    update_gone  = 1'b0;
-    for (int slot_index = 0; slot_index < KillSlots; slot_index++) begin
-      encode_gone  = encode_gone || (killed_valid_q[slot_index] && killed_index_q[slot_index] == encode_index);
-      fetch_gone   = fetch_gone || (killed_valid_q[slot_index] && killed_index_q[slot_index] == fetch_q.index);
-      confirm_gone = confirm_gone || (killed_valid_q[slot_index] && killed_index_q[slot_index] == confirm_q.index);
-      commit_gone  = commit_gone || (killed_valid_q[slot_index] && killed_index_q[slot_index] == commit_q.index);
-      update_gone  = update_gone || (killed_valid_q[slot_index] && killed_index_q[slot_index] == update_q.index);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      compare_valid_q <= 1'b0;
-      encode_valid_q  <= 1'b0;
-      fetch_valid_q   <= 1'b0;
-      confirm_valid_q <= 1'b0;
-      commit_valid_q  <= 1'b0;
-      update_valid_q  <= 1'b0;
-    end else begin
-      if (advance) begin
-        compare_valid_q <= pick_valid;
-        encode_valid_q  <= compare_valid_q;
-        fetch_valid_q   <= encode_valid_q;
-        confirm_valid_q <= fetch_valid_q;
-        commit_valid_q  <= confirm_valid_q;
-      end
-      update_valid_q <= commit_valid_q && admit;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      compare_q          <= pick;
-      encode_q           <= compare_q;
-      encode_q.hit       <= 1'b1;
-      encode_match_q     <= compare_match;
-      fetch_q            <= encode_q;
-      fetch_q.hit        <= encode_any && encode_q.hit && !encode_gone;
-      fetch_q.index      <= encode_index;
-      confirm_q          <= fetch_q;
-      confirm_q.hit      <= fetch_q.hit && !fetch_gone;
-      commit_q           <= confirm_q;
-      commit_q.hit       <= confirm_q.hit && !confirm_gone;
-      commit_q.key_equal <= stored_key == confirm_q.request.key;
-    end else begin
-      encode_q.hit  <= encode_q.hit && !encode_gone;
-      fetch_q.hit   <= fetch_q.hit && !fetch_gone;
-      confirm_q.hit <= confirm_q.hit && !confirm_gone;
-      commit_q.hit  <= commit_q.hit && !commit_gone;
-    end
-    update_q     <= commit_q;
-    update_q.hit <= commit_q.hit && !commit_gone;
-  end
-
-  // A held confirm stage reads its own key again, because the RAM output follows the address
-  assign key_read_index = advance ? fetch_q.index : confirm_q.index;
-
-  gi_ram_1r1w #(
-    .T    (key_t),
-    .Depth(Entries)
-  ) u_key (
-    .clk  (clk),
-    .we   (key_write),
-    .waddr(key_write_index),
-    .wdata(update_q.request.key),
-    .raddr(key_read_index),
-    .rdata(stored_key)
+  gi_trk_lookup #(
+    .req_t  (req_t),
+    .stage_t(stage_t),
+    .Entries(Entries),
+    .Ports  (Ports),
+    .SigW   (SigW)
+  ) u_lookup (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .req_valid      (req_valid),
+    .req            (req),
+    .port_sig       (port_sig),
+    .req_ready      (req_ready),
+    .live           (live),
+    .entry_sig      (entry_sig),
+    .killed_valid_q (killed_valid_q),
+    .killed_index_q (killed_index_q),
+    .key_write      (key_write),
+    .key_write_index(key_write_index),
+    .admit          (admit),
+    .commit_valid_q (commit_valid_q),
+    .commit_q       (commit_q),
+    .update_valid_q (update_valid_q),
+    .update_q       (update_q),
+    .update_gone    (update_gone)
   );
 
   //--------------------------------------------------------------------------------------------
@@ -312,15 +162,6 @@ module gi_trk
                || candidate_count >= CandidateCountW'(2)
                || (candidate_count == CandidateCountW'(1) && !update_allocates)
                || (&live && !update_allocates));
-
-  assign advance = !commit_valid_q || admit;
-
-  always_comb begin
-    req_ready = '0;
-    for (int port = 0; port < Ports; port++) begin
-      req_ready[port] = admit && commit_q.port == PortSelW'(port);
-    end
-  end
 
   //--------------------------------------------------------------------------------------------
   // Update, egress part
@@ -638,6 +479,10 @@ module gi_trk
   end
 
   assign live_count = live_total;
+
+  // The rest of the commit stage is read by the proof
+  logic unused_commit;
+  assign unused_commit = ^commit_q;
 
   // The proof reads the design with SYNTHESIS defined, to drop the checks of the common
   // modules that it cannot parse, and FORMAL defined, to keep these.
