@@ -21,6 +21,11 @@
 #define GI_PARAMS_RL_SHIFT       16u
 #define GI_PARAMS_RL_MASK        0x00FF0000u
 
+/* Link state of each port, after its synchronizer */
+#define GI_REG_STATUS            0x008u
+#define GI_STATUS_LINK_UP(p)     (0x00000001u << (p))
+#define GI_STATUS_LINK_UP_MASK   0x000000FFu
+
 /* PHC time snapshot, taken by a read of GI_REG_PHC_TIME_SEC_LO */
 #define GI_REG_PHC_TIME_SEC_LO   0x010u
 #define GI_REG_PHC_TIME_SEC_HI   0x014u
@@ -61,7 +66,24 @@
 #define GI_REG_INT_ENABLE        0x084u
 #define GI_INT_PPS               0x00000001u
 #define GI_INT_CAP(n)            (0x00000002u << (n))
-#define GI_INT_MASK              0x00000007u
+#define GI_INT_CAPTURE0          0x00000002u
+#define GI_INT_CAPTURE1          0x00000004u
+#define GI_INT_SERVO_SAMPLE      0x00000010u
+#define GI_INT_SERVO_OUTLIER     0x00000020u
+#define GI_INT_SERVO_STEP        0x00000040u
+#define GI_INT_SERVO_CLAMPED     0x00000080u
+#define GI_INT_TRK_REFUSED       0x00000100u
+#define GI_INT_TRK_AMBIGUOUS     0x00000200u
+#define GI_INT_TRK_AGED          0x00000400u
+#define GI_INT_TRK_STALE         0x00000800u
+#define GI_INT_RX_ERROR          0x00001000u
+#define GI_INT_TX_ERROR          0x00002000u
+#define GI_INT_EVT_OVERFLOW      0x00004000u
+#define GI_INT_PDLY_UPDATE(p)    (0x00010000u << (p))
+#define GI_INT_PDLY_UPDATE_MASK  0x00FF0000u
+#define GI_INT_PDLY_TIMEOUT(p)   (0x01000000u << (p))
+#define GI_INT_PDLY_TIMEOUT_MASK 0xFF000000u
+#define GI_INT_MASK              0xFFFF7FF7u
 
 /* Node identity of generated frames */
 #define GI_REG_CLOCK_ID_LO       0x090u

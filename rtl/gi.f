@@ -38,6 +38,7 @@ rtl/gi_servo_intake.sv
 rtl/gi_servo_mac.sv
 rtl/gi_servo.sv
 rtl/gi_regs_counters.sv
+rtl/gi_regs_irq.sv
 rtl/gi_regs_port.sv
 rtl/gi_regs.sv
 rtl/gi_top.sv

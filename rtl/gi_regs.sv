@@ -31,6 +31,7 @@ module gi_regs
   input  gi_servo_status_t              servo_status,
   input  gi_servo_step_t                servo_step,
   input  logic [TrkCountW-1:0]          trk_live,
+  input  logic [NumPorts-1:0]           link_up,
   input  gi_parse_cnt_t [NumPorts-1:0]  parse_cnt,
   input  gi_egress_cnt_t [NumPorts-1:0] egress_cnt,
   input  gi_patch_cnt_t [NumPorts-1:0]  patch_cnt,
@@ -43,6 +44,7 @@ module gi_regs
   // Register addresses
   localparam logic [AddrW-1:0] AddrId = AddrW'('h000);
   localparam logic [AddrW-1:0] AddrParams = AddrW'('h004);
+  localparam logic [AddrW-1:0] AddrStatus = AddrW'('h008);
   localparam logic [AddrW-1:0] AddrTimeSecLo = AddrW'('h010);
   localparam logic [AddrW-1:0] AddrTimeSecHi = AddrW'('h014);
   localparam logic [AddrW-1:0] AddrTimeNs = AddrW'('h018);
@@ -102,15 +104,11 @@ module gi_regs
   localparam int unsigned RrHiW = RrW - RegW;
   localparam logic [RrW-1:0] RrOne = RrW'(1) << RrFracW;
 
-  // Interrupt bits
-  localparam int unsigned IntW = 3;
-  localparam int unsigned IntPps = 0;
-  localparam int unsigned IntCapture = 1;
-
   typedef enum logic [5:0] {
     RegNone,
     RegId,
     RegParams,
+    RegStatus,
     RegTimeSecLo,
     RegTimeSecHi,
     RegTimeNs,
@@ -187,9 +185,10 @@ module gi_regs
   logic [SecW-1:0] step_sec;
   logic [PhcNsW-1:0] step_ns;
   logic [FreqW-1:0] slew_word;
-  logic [IntW-1:0] int_status;
-  logic [IntW-1:0] int_enable;
-  logic [IntW-1:0] int_set;
+  logic [RegW-1:0] int_status;
+  logic [RegW-1:0] int_enable;
+  logic int_status_write;
+  logic int_enable_write;
   logic command_step;
 
   gi_phc_time_t snap_time;
@@ -205,6 +204,12 @@ module gi_regs
 
   logic counter_hit;
   logic [RegW-1:0] counter_data;
+  gi_parse_cnt_t [NumPorts-1:0] parse_event;
+  gi_egress_cnt_t [NumPorts-1:0] egress_event;
+  gi_patch_cnt_t [NumPorts-1:0] patch_event;
+  gi_pdly_cnt_t [NumPorts-1:0] pdly_event;
+  gi_trk_cnt_t trk_event;
+  gi_servo_cnt_t servo_event;
 
   // Request and access cycle
   always_ff @(posedge clk or negedge rst_n) begin
@@ -235,6 +240,7 @@ module gi_regs
     case (request.addr)
       AddrId:                 reg_sel = RegId;
       AddrParams:             reg_sel = RegParams;
+      AddrStatus:             reg_sel = RegStatus;
       AddrTimeSecLo:          reg_sel = RegTimeSecLo;
       AddrTimeSecHi:          reg_sel = RegTimeSecHi;
       AddrTimeNs:             reg_sel = RegTimeNs;
@@ -309,7 +315,7 @@ module gi_regs
   end
 
   // Access checks
-  assign read_only = (reg_sel inside {RegId, RegParams, RegTimeSecLo, RegTimeSecHi, RegTimeNs, RegTimeFrac,
+  assign read_only = (reg_sel inside {RegId, RegParams, RegStatus, RegTimeSecLo, RegTimeSecHi, RegTimeNs, RegTimeFrac,
                                       RegFrtLo, RegFrtHi, RegCapSecLo, RegCapSecHi, RegCapNs, RegCapFrac,
                                       RegTrkLive, RegRrMeasLo, RegRrMeasHi, RegServoOffset, RegServoFreq})
                    || ((port_hit & port_read_only) != '0);
@@ -348,6 +354,7 @@ module gi_regs
         read_data[ParamsDomainsLsb+:4] = 4'(NumDomains);
         read_data[ParamsRlLsb+:8] = 8'(TxReadyLatency);
       end
+      RegStatus:             read_data[NumPorts-1:0] = link_up;
       RegTimeSecLo:          read_data = phc_status.time_now.sec[RegW-1:0];
       RegTimeSecHi: begin
         read_data[SecHiW-1:0] = snap_time.sec[SecW-1:RegW];
@@ -371,8 +378,8 @@ module gi_regs
       end
       RegCapNs:              read_data[PhcNsW-1:0] = capture[capture_index].ns[PhcNsW-1:0];
       RegCapFrac:            read_data[TsFracW-1:0] = capture[capture_index].frac;
-      RegIntStatus:          read_data[IntW-1:0] = int_status;
-      RegIntEnable:          read_data[IntW-1:0] = int_enable;
+      RegIntStatus:          read_data = int_status;
+      RegIntEnable:          read_data = int_enable;
       RegClockIdLo:          read_data = node_reg.clock_id[RegW-1:0];
       RegClockIdHi:          read_data = node_reg.clock_id[ClockIdW-1:RegW];
       RegIpv4Addr:           read_data = node_reg.ipv4_addr;
@@ -427,7 +434,6 @@ module gi_regs
       step_sec    <= '0;
       step_ns     <= '0;
       slew_word   <= '0;
-      int_enable  <= '0;
     end else if (write_ok) begin
       case (reg_sel)
         RegFreq:               phc_reg.freq_word <= request.data;
@@ -436,7 +442,6 @@ module gi_regs
         RegStepSecLo:          step_sec[RegW-1:0] <= request.data;
         RegStepSecHi:          step_sec[SecW-1:RegW] <= request.data[SecHiW-1:0];
         RegStepNs:             step_ns <= request.data[PhcNsW-1:0];
-        RegIntEnable:          int_enable <= request.data[IntW-1:0];
         RegClockIdLo:          node_reg.clock_id[RegW-1:0] <= request.data;
         RegClockIdHi:          node_reg.clock_id[ClockIdW-1:RegW] <= request.data;
         RegIpv4Addr:           node_reg.ipv4_addr <= request.data;
@@ -535,25 +540,29 @@ module gi_regs
   end
 
   // Interrupts
-  always_comb begin
-    int_set                = '0;
-    int_set[IntPps]        = phc_status.pps;
-    int_set[IntCapture+:2] = phc_status.capture_valid;
-  end
+  assign int_status_write = write_ok && (reg_sel == RegIntStatus);
+  assign int_enable_write = write_ok && (reg_sel == RegIntEnable);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      int_status <= '0;
-      irq        <= 1'b0;
-    end else begin
-      if (write_ok && (reg_sel == RegIntStatus)) begin
-        int_status <= (int_status & ~request.data[IntW-1:0]) | int_set;
-      end else begin
-        int_status <= int_status | int_set;
-      end
-      irq <= |(int_status & int_enable);
-    end
-  end
+  gi_regs_irq #(
+    .RegW(RegW)
+  ) u_irq (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .pps          (phc_status.pps),
+    .capture_valid(phc_status.capture_valid),
+    .parse_event  (parse_event),
+    .egress_event (egress_event),
+    .patch_event  (patch_event),
+    .pdly_event   (pdly_event),
+    .trk_event    (trk_event),
+    .servo_event  (servo_event),
+    .status_write (int_status_write),
+    .enable_write (int_enable_write),
+    .data         (request.data),
+    .status       (int_status),
+    .enable       (int_enable),
+    .irq          (irq)
+  );
 
   // Port banks
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
@@ -578,18 +587,24 @@ module gi_regs
   gi_regs_counters #(
     .AddrW(AddrW)
   ) u_counters (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .parse_cnt (parse_cnt),
-    .egress_cnt(egress_cnt),
-    .patch_cnt (patch_cnt),
-    .pdly_cnt  (pdly_cnt),
-    .trk_cnt   (trk_cnt),
-    .servo_cnt (servo_cnt),
-    .addr      (request.addr),
-    .clear     (write_ok),
-    .hit       (counter_hit),
-    .read_data (counter_data)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .parse_cnt   (parse_cnt),
+    .egress_cnt  (egress_cnt),
+    .patch_cnt   (patch_cnt),
+    .pdly_cnt    (pdly_cnt),
+    .trk_cnt     (trk_cnt),
+    .servo_cnt   (servo_cnt),
+    .parse_event (parse_event),
+    .egress_event(egress_event),
+    .patch_event (patch_event),
+    .pdly_event  (pdly_event),
+    .trk_event   (trk_event),
+    .servo_event (servo_event),
+    .addr        (request.addr),
+    .clear       (write_ok),
+    .hit         (counter_hit),
+    .read_data   (counter_data)
   );
 
 `ifndef SYNTHESIS
@@ -674,18 +689,6 @@ module gi_regs
       servo_operands
   ));
 
-  // Interrupts
-  logic [IntW-1:0] int_cleared;
-  assign int_cleared = (write_ok && (reg_sel == RegIntStatus)) ? request.data[IntW-1:0] & ~int_set : '0;
-
-  a_int_set_wins :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> (int_status & $past(int_set)) == $past(int_set));
-
-  a_int_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> (int_status & $past(int_cleared)) == '0);
-
-  a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |($past(int_status & int_enable)));
 `endif
 
 endmodule

@@ -1,6 +1,7 @@
 // Event counters of the register block. Every counter saturates, any write to it clears it,
 // and a clear that meets an increment leaves the increment. Events are registered once on
-// the way in because they come from every unit of the engine.
+// the way in because they come from every unit of the engine, and the registered events
+// also go to the interrupt bits.
 
 module gi_regs_counters
   import gi_pkg::*;
@@ -15,6 +16,14 @@ module gi_regs_counters
   input  gi_pdly_cnt_t [NumPorts-1:0]   pdly_cnt,
   input  gi_trk_cnt_t                   trk_cnt,
   input  gi_servo_cnt_t                 servo_cnt,
+
+  // Events as registered
+  output gi_parse_cnt_t [NumPorts-1:0]  parse_event,
+  output gi_egress_cnt_t [NumPorts-1:0] egress_event,
+  output gi_patch_cnt_t [NumPorts-1:0]  patch_event,
+  output gi_pdly_cnt_t [NumPorts-1:0]   pdly_event,
+  output gi_trk_cnt_t                   trk_event,
+  output gi_servo_cnt_t                 servo_event,
 
   // Register access, clear qualified by the block's own decode
   input  logic [AddrW-1:0]              addr,
@@ -54,78 +63,77 @@ module gi_regs_counters
     return sum[CounterW] ? '1 : sum[CounterW-1:0];
   endfunction
 
+  // Events in
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parse_event  <= '0;
+      egress_event <= '0;
+      patch_event  <= '0;
+      pdly_event   <= '0;
+      trk_event    <= '0;
+      servo_event  <= '0;
+    end else begin
+      parse_event  <= parse_cnt;
+      egress_event <= egress_cnt;
+      patch_event  <= patch_cnt;
+      pdly_event   <= pdly_cnt;
+      trk_event    <= trk_cnt;
+      servo_event  <= servo_cnt;
+    end
+  end
+
   // Per-port events, in counter order
   logic [NumPortCounters-1:0] port_event[NumPorts];
-  logic [NumPortCounters-1:0] port_event_q[NumPorts];
   logic [CounterW-1:0] port_counter[NumPorts][NumPortCounters];
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_event
     assign port_event[p] = {
-      pdly_cnt[p].evt_overflow,
-      pdly_cnt[p].discarded,
-      pdly_cnt[p].timeout,
-      pdly_cnt[p].exchange_done,
-      pdly_cnt[p].resp_sent,
-      pdly_cnt[p].req_sent,
-      egress_cnt[p].follow_up_dropped,
-      patch_cnt[p].saturated,
-      patch_cnt[p].poisoned,
-      patch_cnt[p].corrected,
-      egress_cnt[p].two_step_unhandled,
-      egress_cnt[p].metadata_missing,
-      egress_cnt[p].header_mismatch,
-      egress_cnt[p].fabric_underrun,
-      egress_cnt[p].link_down_discard,
-      egress_cnt[p].launched,
-      parse_cnt[p].stamp_missing,
-      parse_cnt[p].overflow,
-      parse_cnt[p].unknown_domain,
-      parse_cnt[p].fcs_error,
-      parse_cnt[p].mac_error,
-      parse_cnt[p].malformed,
-      parse_cnt[p].truncated,
-      parse_cnt[p].ptp_frame
+      pdly_event[p].evt_overflow,
+      pdly_event[p].discarded,
+      pdly_event[p].timeout,
+      pdly_event[p].exchange_done,
+      pdly_event[p].resp_sent,
+      pdly_event[p].req_sent,
+      egress_event[p].follow_up_dropped,
+      patch_event[p].saturated,
+      patch_event[p].poisoned,
+      patch_event[p].corrected,
+      egress_event[p].two_step_unhandled,
+      egress_event[p].metadata_missing,
+      egress_event[p].header_mismatch,
+      egress_event[p].fabric_underrun,
+      egress_event[p].link_down_discard,
+      egress_event[p].launched,
+      parse_event[p].stamp_missing,
+      parse_event[p].overflow,
+      parse_event[p].unknown_domain,
+      parse_event[p].fcs_error,
+      parse_event[p].mac_error,
+      parse_event[p].malformed,
+      parse_event[p].truncated,
+      parse_event[p].ptp_frame
     };
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        port_event_q[p] <= '0;
-      end else begin
-        port_event_q[p] <= port_event[p];
-      end
-    end
   end
 
   // Global events, some of them several in one cycle
   logic [EventCountW-1:0] global_amount[NumGlobalCounters];
-  logic [EventCountW-1:0] global_amount_q[NumGlobalCounters];
   logic [CounterW-1:0] global_counter[NumGlobalCounters];
 
-  assign global_amount[0]  = EventCountW'(trk_cnt.alloc);
-  assign global_amount[1]  = EventCountW'(trk_cnt.refused_full);
-  assign global_amount[2]  = EventCountW'(trk_cnt.refused_collision);
-  assign global_amount[3]  = EventCountW'(trk_cnt.ambiguous);
-  assign global_amount[4]  = EventCountW'(trk_cnt.lookup_hit);
-  assign global_amount[5]  = EventCountW'(trk_cnt.lookup_miss);
-  assign global_amount[6]  = trk_cnt.stale;
-  assign global_amount[7]  = trk_cnt.retired;
-  assign global_amount[8]  = EventCountW'(trk_cnt.aged);
-  assign global_amount[9]  = EventCountW'(servo_cnt.sample);
-  assign global_amount[10] = EventCountW'(servo_cnt.outlier);
-  assign global_amount[11] = EventCountW'(servo_cnt.step);
-  assign global_amount[12] = EventCountW'(servo_cnt.pair_discarded);
-  assign global_amount[13] = EventCountW'(servo_cnt.clamped);
-  assign global_amount[14] = servo_cnt.evt_overflow;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < NumGlobalCounters; i++) begin
-        global_amount_q[i] <= '0;
-      end
-    end else begin
-      global_amount_q <= global_amount;
-    end
-  end
+  assign global_amount[0]  = EventCountW'(trk_event.alloc);
+  assign global_amount[1]  = EventCountW'(trk_event.refused_full);
+  assign global_amount[2]  = EventCountW'(trk_event.refused_collision);
+  assign global_amount[3]  = EventCountW'(trk_event.ambiguous);
+  assign global_amount[4]  = EventCountW'(trk_event.lookup_hit);
+  assign global_amount[5]  = EventCountW'(trk_event.lookup_miss);
+  assign global_amount[6]  = trk_event.stale;
+  assign global_amount[7]  = trk_event.retired;
+  assign global_amount[8]  = EventCountW'(trk_event.aged);
+  assign global_amount[9]  = EventCountW'(servo_event.sample);
+  assign global_amount[10] = EventCountW'(servo_event.outlier);
+  assign global_amount[11] = EventCountW'(servo_event.step);
+  assign global_amount[12] = EventCountW'(servo_event.pair_discarded);
+  assign global_amount[13] = EventCountW'(servo_event.clamped);
+  assign global_amount[14] = servo_event.evt_overflow;
 
   // Per-port counters
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
@@ -139,8 +147,8 @@ module gi_regs_counters
         if (!rst_n) begin
           value <= '0;
         end else if (clear_this) begin
-          value <= CounterW'(port_event_q[p][i]);
-        end else if (port_event_q[p][i]) begin
+          value <= CounterW'(port_event[p][i]);
+        end else if (port_event[p][i]) begin
           value <= advance(value, EventCountW'(1));
         end
       end
@@ -179,9 +187,9 @@ module gi_regs_counters
       if (!rst_n) begin
         value <= '0;
       end else if (clear_this) begin
-        value <= CounterW'(global_amount_q[i]);
-      end else if (global_amount_q[i] != '0) begin
-        value <= advance(value, global_amount_q[i]);
+        value <= CounterW'(global_amount[i]);
+      end else if (global_amount[i] != '0) begin
+        value <= advance(value, global_amount[i]);
       end
     end
 

@@ -159,6 +159,7 @@ module gi_top
     .servo_status(servo_status),
     .servo_step  (servo_step),
     .trk_live    (trk_live),
+    .link_up     (link_up_sync),
     .parse_cnt   (parse_cnt),
     .egress_cnt  (egress_cnt),
     .patch_cnt   (patch_cnt),
