@@ -339,20 +339,25 @@ discarded. A frame is decided once and is then sent or discarded whole, and each
 ``link_up`` passes a two-stage synchronizer, so a change of ``link_up[p]`` first present in cycle ``k`` takes effect in
 cycle ``k + 2``, or in ``k + 3`` when the change meets the clock edge that ends cycle ``k``. Let ``a`` be the cycle in
 which the fabric hands over a frame's first beat (``fab_tx_tvalid``, ``fab_tx_tready`` and ``fab_tx_meta_valid``
-high), or in which the engine takes the first beat of a frame it generated. The outcome is then exact outside one
-cycle of freedom:
+high), or in which the engine takes the first beat of a frame it generated. The outcome is exact, except for one
+cycle of freedom when the change meets a clock edge:
 
 * When ``link_up[p]`` falls in cycle ``k``, a frame whose start of frame is placed in a slot granted in cycle ``k + 1``
-  or earlier is sent, a frame that would start in a slot granted in cycle ``k + 3`` or later is discarded, and a frame
-  that would start in the slot granted in cycle ``k + 2`` may be either.
-* When ``link_up[p]`` rises in cycle ``k``, a frame with ``a <= k`` is discarded, a frame with ``a >= k + 2`` is sent,
-  and a frame with ``a = k + 1`` may be either. A Follow_Up copy with a handle that was still waiting for its Sync's
-  residence write in cycle ``k + 1`` is sent.
+  or earlier is sent, and a frame that would start in a slot granted in cycle ``k + 2`` or later is discarded. When
+  the change meets the clock edge that ends cycle ``k``, the frame of the slot granted in cycle ``k + 2`` may be
+  either.
+* When ``link_up[p]`` rises in cycle ``k``, a frame with ``a <= k`` is discarded and a frame with ``a >= k + 1`` is
+  sent. When the change meets the clock edge that ends cycle ``k``, a frame with ``a = k + 1`` may be either. A
+  Follow_Up copy with a handle that was still waiting for its Sync's residence write in cycle ``k + 1`` is sent, or
+  may be either when the change meets that clock edge.
+
+A Pdelay_Req discarded for a down link takes no sequenceId, is not counted in ``pdly_req_sent`` and leaves the open
+exchange as it was.
 
 For example, with ``link_up[p]`` low from cycle 100, a frame handed over in cycle 95 whose slot is granted in cycle 101
-appears on ``mac_tx`` from cycle 120 (``RL = 19``), while a frame with no slot granted by cycle 102 is discarded and
+appears on ``mac_tx`` from cycle 120 (``RL = 19``), while a frame with no slot granted by cycle 101 is discarded and
 counted. With ``link_up[p]`` high again from cycle 200, a frame handed over in cycle 200 is discarded and one handed
-over in cycle 202 is sent.
+over in cycle 201 is sent. In both cases the change is taken to come between clock edges.
 
 Transmit stream and egress stamp
 --------------------------------
@@ -371,8 +376,9 @@ crossing time is at or after the end of the previous frame plus 20 bytes of gap 
 
 where ``T_cross`` of a slot ``u`` is the start of cycle ``u`` plus its offset ``o``, and ``bytes`` counts the whole
 frame with its FCS. The engine's arithmetic rounds toward a later start, by less than 1 ns over a maximum-size frame,
-so a start may come one slot later than the rule alone allows. Within a frame, the engine presents a beat in every
-granted slot.
+so a start may come one slot later than the rule alone allows. A frame starts in the first slot granted in cycle
+``a + 1`` or later that meets the rule (``a`` as under "Egress stream and metadata"), or in the next granted slot by
+that rounding. Within a frame, the engine presents a beat in every granted slot.
 
 The egress FRT stamp of a frame placed in slot ``u`` with offset ``o`` on port ``p`` is::
 
@@ -723,8 +729,9 @@ cycles: in its first cycle, the access cycle, ``pready`` is low, and in the seco
 the cycle after the access cycle, so reads and writes follow one rule. Every cycle number in this document that
 refers to an access counts from its access cycle. ``PPROT`` is ignored.
 
-An access to an unmapped address (including an address that is not a multiple of 4), a write to a read-only register other than a counter, and a write with ``PSTRB`` other
-than ``0xF`` are answered with PSLVERR and change nothing. Reads of unmapped addresses return 0.
+An access to an unmapped address (including an address that is not a multiple of 4), a write to a read-only register
+other than a counter, and a write with ``PSTRB`` other than ``0xF`` are answered with PSLVERR and change nothing. Reads
+of unmapped addresses return 0.
 
 .. list-table::
    :header-rows: 1
@@ -747,7 +754,7 @@ than ``0xF`` are answered with PSLVERR and change nothing. Reads of unmapped add
    * - 0x008
      - ``STATUS``
      - RO
-     - 0
+     - ``link_up``
      - [7:0] ``link_up`` of each port after its synchronizer
    * - 0x010
      - ``PHC_TIME_SEC_LO``
@@ -1020,13 +1027,23 @@ snapshot, and returns the snapshot seconds. The other snapshot registers return 
 ``PHC_TIME_SEC_LO`` followed by the other words gives one consistent time. The snapshot FRT stamp of access cycle
 ``n`` is ``S(n)``.
 
-``irq`` is high while any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``. It follows the registers with one cycle
-of delay.
+The capture registers have no snapshot. Software that can see captures in quick succession clears
+``INT_STATUS.capture0``, reads the four words, and reads them again if the bit has been set in the meantime.
 
-The ``INT_STATUS`` bits from 4 up are set by the events that advance the named counters, saturated or not. Such a
-bit reads 1 from the cycle in which the counter would first read its new value. A bit stays set until software writes
-1 to it. Bits not in the table
-read 0 and ignore writes, in ``INT_STATUS`` and ``INT_ENABLE`` alike.
+``STATUS`` shows ``link_up`` through the same synchronizer as the egress path. A change of ``link_up[p]`` first
+present in cycle ``k`` reads from access cycle ``k + 2``, or ``k + 3`` when the change meets the clock edge that ends
+cycle ``k``. The synchronizer is cleared by the reset, so ``STATUS`` reads 0 in cycle 0, and a link that is up through
+the reset reads 1 from cycle 1.
+
+``irq`` is high while any bit is set in both ``INT_STATUS`` and ``INT_ENABLE``. It follows the registers with one cycle
+of delay, so ``irq`` is high in cycle ``n`` when ``INT_STATUS`` and ``INT_ENABLE`` held a common bit in cycle
+``n - 1``.
+
+``INT_STATUS.capture<n>`` reads 1 from the first cycle in which ``CAPn`` holds the new stamp. The bits from 4 up are
+set by the events that advance the named counters, saturated or not. Such a bit reads 1 from the cycle in which the
+counter would first read its new value. A bit stays set until software writes 1 to it. Bits not in the table read 0
+and ignore writes, in ``INT_STATUS`` and ``INT_ENABLE`` alike. For example, a write of 0xFFFFFFFF to ``INT_ENABLE``
+reads back as 0xFFFF7FF7.
 
 .. list-table::
    :header-rows: 1
@@ -1224,12 +1241,19 @@ Where requests meet
 
    * - Meeting
      - Outcome
-   * - A counter write and an increment in one cycle
-     - the counter reads the increment afterwards
-   * - A hardware set and a W1C of the same ``INT_STATUS`` bit in one cycle
+   * - A counter write in access cycle ``w`` and events that the counter would first show in cycle ``w + 1``
+     - the counter reads the number of those events from cycle ``w + 1``
+   * - A W1C of an ``INT_STATUS`` bit in access cycle ``w`` and a hardware set that the bit would first show in cycle
+       ``w + 1``
      - the bit stays set
    * - A capture and a read of its registers in one cycle
      - the read returns the previous capture
+   * - A capture between the reads of the four words of its registers
+     - the words read after it return the new capture
+   * - A ``link_up`` change and a read of ``STATUS``
+     - the read returns the synchronized value held in its access cycle
+   * - A register write while the measured link delay, a measured rate ratio or the servo's frequency word is in force
+     - the register takes the written value and reads it back, and the measured value stays in force
    * - A snapshot read and a step command or frequency write in one cycle
      - the snapshot takes the published time of that cycle, which the command reaches only ``RL + 2`` cycles later
    * - A slew write while a slew runs
@@ -1242,7 +1266,8 @@ Where requests meet
    * - A ``link_up`` change while a frame is sent
      - the frame is sent or discarded whole, by the rules under "Egress stream and metadata"
    * - A step written through ``PHC_CMD`` and a step commanded by the servo in one cycle
-     - the written step is applied and the servo's is lost; the servo sees the epoch change and restarts its loop
+     - the written step is applied and the servo's is lost; the servo sees the epoch change and restarts its loop. A
+       step command refused with PSLVERR is no step, and the servo's step is applied.
    * - A tracker request and an egress operation on one entry in one cycle
      - the egress operation takes effect first
    * - A Follow_Up copy and the residence write of its Sync's copy on one port
