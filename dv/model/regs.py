@@ -4,6 +4,7 @@ from engine import ENGINE_ID, NUM_DOMAINS, NUM_PORTS, PARAMS_RESET
 
 ID = 0x000
 PARAMS = 0x004
+STATUS = 0x008
 PHC_TIME_SEC_LO = 0x010
 PHC_TIME_SEC_HI = 0x014
 PHC_TIME_NS = 0x018
@@ -37,8 +38,31 @@ SERVO_PATH_DELAY = 0x19C
 SERVO_OFFSET = 0x1A0
 SERVO_FREQ = 0x1A4
 
+# Interrupt bits
 INT_PPS = 1 << 0
 INT_CAPTURE = (1 << 1, 1 << 2)
+INT_SERVO_SAMPLE = 1 << 4
+INT_SERVO_OUTLIER = 1 << 5
+INT_SERVO_STEP = 1 << 6
+INT_SERVO_CLAMPED = 1 << 7
+INT_TRK_REFUSED = 1 << 8
+INT_TRK_AMBIGUOUS = 1 << 9
+INT_TRK_AGED = 1 << 10
+INT_TRK_STALE = 1 << 11
+INT_RX_ERROR = 1 << 12
+INT_TX_ERROR = 1 << 13
+INT_EVT_OVERFLOW = 1 << 14
+
+
+def int_pdly_update(p: int) -> int:
+    return 1 << (16 + p)
+
+
+def int_pdly_timeout(p: int) -> int:
+    return 1 << (24 + p)
+
+
+INT_MASK = 0xFFFF_7FF7
 
 # Per-port counters, by index
 COUNTERS = (
@@ -199,6 +223,7 @@ FULL = 0xFFFF_FFFF
 MAP = [
     (ID, "RO", ENGINE_ID, 0),
     (PARAMS, "RO", PARAMS_RESET, 0),
+    (STATUS, "RO", 0, 0),
     (PHC_TIME_SEC_LO, "RO", 0, 0),
     (PHC_TIME_SEC_HI, "RO", 0, 0),
     (PHC_TIME_NS, "RO", 0, 0),
@@ -213,8 +238,8 @@ MAP = [
     (PHC_STEP_NS, "RW", 0, 0x3FFF_FFFF),
     (PHC_CMD, "WO", 0, 0x1),
     (PPS_WIDTH, "RW", 0, FULL),
-    (INT_STATUS, "W1C", 0, 0x7),
-    (INT_ENABLE, "RW", 0, 0x7),
+    (INT_STATUS, "W1C", 0, INT_MASK),
+    (INT_ENABLE, "RW", 0, INT_MASK),
     (CLOCK_ID_LO, "RW", 0, FULL),
     (CLOCK_ID_HI, "RW", 0, FULL),
     (IPV4_ADDR, "RW", 0, FULL),
