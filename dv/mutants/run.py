@@ -13,6 +13,8 @@ from draw import read_table  # noqa: E402
 from summary import TIMEOUT_EXIT, judge  # noqa: E402
 
 TREE = ["Makefile", "tools", "syn", "rtl", "dv"]
+PROVED = "proved equivalent"
+MAX_WAIVED = 2
 
 
 def copy_tree(target):
@@ -136,15 +138,22 @@ def main():
         if row["id"] not in outcomes:
             outcomes[row["id"]] = "gone" if locate(row) is None else "no test" if row["test"] == "-" else "baseline"
 
+    # A survivor with a proof is equivalent, one with any other reason is waived
     counts = {}
     for row in rows:
         outcome = outcomes[row["id"]]
-        if outcome == "survived" and row.get("waiver"):
+        if outcome == "survived" and row.get("waiver", "").startswith(PROVED):
+            outcome = "equivalent"
+        elif outcome == "survived" and row.get("waiver"):
             outcome = "waived"
         counts[outcome] = counts.get(outcome, 0) + 1
-        failed |= outcome not in ("killed", "waived", "no-build", "gone")
-        print(f"{row['id']}  {row['unit']:7} {row['kind']:7} {outcome:9} {row['test']:30} {row['file']}:{row['line']}")
+        failed |= outcome not in ("killed", "equivalent", "waived", "no-build", "gone")
+        print(f"{row['id']}  {row['unit']:7} {row['kind']:7} {outcome:10} {row['test']:30} {row['file']}:{row['line']}")
     print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
+    waived = [row["id"] for row in read_table(args.table) if row.get("waiver") and not row["waiver"].startswith(PROVED)]
+    if len(waived) > MAX_WAIVED:
+        print(f"{len(waived)} rows waived, more than {MAX_WAIVED}: {' '.join(waived)}")
+        failed = True
 
     if args.prune:
         dropped = {row_id for row_id, outcome in outcomes.items() if outcome in ("no-build", "gone")}
