@@ -12,14 +12,14 @@ SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
 
 # Units whose mutants run in CI
-MUTANT_UNITS ?= parse egress patch rtc regs common trk pdly servo
+MUTANT_UNITS ?= parse egress patch phc rtc regs common trk pdly servo
 
 RTL_FILES := $(shell cat rtl/gi.f)
 FORMAT_FILES := $(shell find rtl dv/tb -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)
 SUITES ?= $(sort $(patsubst dv/tests/%/suite.mk,%,$(wildcard dv/tests/*/suite.mk)))
 TEST_DIR := $(BUILD_DIR)/test
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format lint-filelist elab synth test test-runs mutants clean FORCE
+.PHONY: all ci lint lint-verilator lint-slang lint-format lint-filelist elab synth test test-runs mutants probes clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test elab
@@ -29,7 +29,7 @@ include tools/flow.mk
 # Every step runs, so one report shows everything that fails
 ci:
 	@status=0; \
-	for step in lint test elab formal mutants; do \
+	for step in lint test elab formal mutants probes; do \
 	  echo "== $$step"; \
 	  $(MAKE) --no-print-directory $$step || status=1; \
 	done; \
@@ -72,6 +72,7 @@ synth:
 formal:
 	@mkdir -p $(BUILD_DIR)/formal
 	cd formal && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD_DIR))/formal/gi_trk gi_trk.sby
+	$(PYTHON) formal/mutants/prove.py --work $(abspath $(BUILD_DIR))/formal/mutants
 
 # Test suites, each module a run of its own on every simulator
 
@@ -170,6 +171,11 @@ test-runs: $(patsubst %,$(TEST_DIR)/%/status,$(RUNS))
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(JOBS) --work $(BUILD_DIR)/mutants
+
+# Hand-picked link-down faults that the link test must catch
+
+probes:
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/probes.tsv --units egress --jobs $(JOBS) --work $(BUILD_DIR)/probes
 
 clean:
 	rm -rf $(BUILD_DIR)
