@@ -293,6 +293,7 @@ Egress stream and metadata
 --------------------------
 
 The fabric sends frames realigned to lane 0, each with ``fab_tx_meta_valid`` and ``fab_tx_meta`` on its first beat.
+Every beat of a frame but the last carries all 8 bytes, because the engine counts wire time from whole beats.
 The metadata is the frame's ingress record as the engine sent it, with the destination mask. Within a frame the fabric
 must present a beat in every cycle in which ``fab_tx_tready`` is high, from the first beat to the last, because the MAC
 cannot pause a frame on the wire. A missing beat is a protocol violation. The engine then counts ``tx_fabric_underrun``
@@ -377,8 +378,8 @@ crossing time is at or after the end of the previous frame plus 20 bytes of gap 
 where ``T_cross`` of a slot ``u`` is the start of cycle ``u`` plus its offset ``o``, and ``bytes`` counts the whole
 frame with its FCS. The engine's arithmetic rounds toward a later start, by less than 1 ns over a maximum-size frame,
 so a start may come one slot later than the rule alone allows. A frame starts in the first slot granted in cycle
-``a + 1`` or later that meets the rule (``a`` as under "Egress stream and metadata"), or in the next granted slot by
-that rounding. Within a frame, the engine presents a beat in every granted slot.
+``a + 1`` or later that meets the rule (``a`` as under "Egress stream and metadata"), or, by that rounding, in a
+later granted slot whose crossing time is less than 1 ns past the earliest one the rule allows. Within a frame, the engine presents a beat in every granted slot.
 
 The egress FRT stamp of a frame placed in slot ``u`` with offset ``o`` on port ``p`` is::
 
@@ -638,7 +639,8 @@ where ``t2`` and ``t3`` are the received timestamps (0 for a one-step response),
 correctionFields of the Pdelay_Resp and Pdelay_Resp_Follow_Up (0 for a one-step response without one), and ``nRR``
 the port's neighborRateRatio in force. A sample with ``t4 - t1`` (mod 2^64) at or above 2^40, or with ``D`` outside
 ``[0, 2^32)``, is discarded and advances ``pdly_discarded``. Otherwise it updates meanLinkDelay ``M`` and advances
-``pdly_exchanges``. The first sample after reset or after the requester is enabled sets ``M = D``, and each later one
+``pdly_exchanges``. ``MEAN_LINK_DELAY`` reads the new ``M`` from the third cycle before the one in which the counter
+first reads its advance. The first sample after reset or after the requester is enabled sets ``M = D``, and each later one
 sets ``M = M + floor((D - M) / 2^s)`` with ``s = PDLY_CFG.avg_shift``.
 
 neighborRateRatio is measured over a window of ``N = PDLY_CFG.window`` exchanges (a window of 0 counts as 1). Every
