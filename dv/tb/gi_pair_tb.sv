@@ -209,4 +209,18 @@ module gi_pair_tb
     .irq              (b_irq)
   );
 
+  // A random start state can leave an engine's synchronized reset low from time 0, and the flops behind it then
+  // see no falling edge and keep their start values until the first clock edge in reset. Assertions are held off
+  // until both engines have passed that edge.
+  logic a_reset_edge_seen = 1'b0;
+  logic b_reset_edge_seen = 1'b0;
+
+  initial $assertoff;
+
+  always @(posedge a_engine_clk) if (!a_rst_n) a_reset_edge_seen <= 1'b1;
+
+  always @(posedge b_engine_clk) if (!b_rst_n) b_reset_edge_seen <= 1'b1;
+
+  always @(negedge a_engine_clk) if (a_reset_edge_seen && b_reset_edge_seen) $asserton;
+
 endmodule

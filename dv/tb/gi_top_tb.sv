@@ -334,4 +334,15 @@ module gi_top_tb
     .irq              (irq)
   );
 
+  // A random start state can leave the engine's synchronized reset low from time 0, and the flops behind it then
+  // see no falling edge and keep their start values until the first clock edge in reset. Assertions are held off
+  // until that edge has passed.
+  logic reset_edge_seen = 1'b0;
+
+  initial $assertoff;
+
+  always @(posedge clk) if (!rst_n) reset_edge_seen <= 1'b1;
+
+  always @(negedge clk) if (reset_edge_seen) $asserton;
+
 endmodule

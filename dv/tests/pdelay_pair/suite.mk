@@ -1,4 +1,4 @@
 SUITE_TOPLEVEL := gi_pair_tb
 SUITE_SOURCES  := rtl/gi.f dv/tb/gi_pair_tb.sv
 SUITE_MODULES  := test_pdelay_pair
-SUITE_KNOWN    := test_pdelay_pair.two_step_responders_back_to_back@verilator
+SUITE_KNOWN    :=

@@ -7,6 +7,7 @@ from math import floor
 from pathlib import Path
 
 import cocotb
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Timer, gather, with_timeout
 from cocotb.utils import get_sim_time
 
@@ -100,10 +101,10 @@ class SideEnv(TopEnv):
 
     async def start(self):
         dut = self.dut
-        dut.clk.value = 0
 
-        # A falling edge on rst_n before the first clock edge, so that asynchronous resets act on every start state
-        dut.rst_n.value = 1
+        # Written before the simulator's first evaluation; rst_n then falls before the first clock edge
+        dut.clk.value = Immediate(0)
+        dut.rst_n.value = Immediate(1)
         await Timer(1, "ps")
         dut.rst_n.value = 0
         for name in (

@@ -6,7 +6,8 @@ from dataclasses import dataclass
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.handle import Immediate
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 from correction import Kind, Result, correct, to_signed
 from structs import pack, unpack
@@ -128,10 +129,16 @@ class RtcBench:
             raise AssertionError(
                 f"struct widths differ from the bench: req {len(dut.req)} rsp {len(dut.rsp)}"
             )
-        dut.rst_n.value = 0
+        # clk and rst_n are written before the simulator's first evaluation, and rst_n falls before the first
+        # clock edge, so that the asynchronous reset acts on the random start state
+        dut.clk.value = Immediate(0)
+        dut.rst_n.value = Immediate(1)
         dut.req_valid.value = 0
         dut.req.value = 0
-        Clock(dut.clk, CLOCK_NS, unit="ns").start()
+        await Timer(1, "ps")
+        dut.rst_n.value = 0
+        await Timer(CLOCK_NS / 2, "ns")
+        Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
         for _ in range(reset_cycles):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
