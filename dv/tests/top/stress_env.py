@@ -906,7 +906,9 @@ class Cover:
         for port in range(NUM_PORTS):
             log = env.mac_tx.sof_log[port]
             granted = env.mac_tx.history[port]
-            for index in range(max(1, start[port]), len(log)):
+            # The log starts over at a reset
+            first = start[port] if start[port] <= len(log) else 0
+            for index in range(max(1, first), len(log)):
                 slot0, sub0, _, bytes0 = log[index - 1]
                 slot, _, _, _ = log[index]
                 last_beat = slot0 + (bytes0 + 7) // 8 - 1

@@ -4,11 +4,14 @@ import copy
 import logging
 import os
 import random
+from bisect import bisect_left
 from collections import defaultdict, deque
 from dataclasses import dataclass, field
+from operator import itemgetter
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Event, FallingEdge, Lock, ReadOnly, Timer, with_timeout
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
@@ -274,6 +277,8 @@ class MacTx:
             self.frame[port] = None
             self.grants[port].clear()
             self.last_cross[port] = None
+            self.history[port].clear()
+            self.sof_log[port].clear()
 
     def drive(self, n):
         ready = 0
@@ -872,85 +877,161 @@ class Scoreboard:
         record = head.record
         return record is not None and record.handle_valid and record.msg_type in (FOLLOW_UP, PDELAY_RESP_FOLLOW_UP)
 
-    def link_sent(self, port, head, frame):
-        """A fabric frame left whole; it must not lie where the link was surely down."""
+    def link_views(self, port, handover, last):
+        """Synchronized link_up seen by a frame from its handover to the grant of cycle last."""
         env = self.env
-        rl = env.mac_tx.rl
-        grant = frame.slot - rl
-        at_handover = env.link_seen(port, head.handover, 0) if head.handover is not None else None
-        if self.waits_for_residence(head) and at_handover is False:
-            at_handover = None
-        at_grant = env.link_seen(port, grant, 1)
-        if at_handover is False or at_grant is False:
+        views = {env.link_seen(port, handover, 0)}
+        for cycle in range(handover + 1, last + 1):
+            views.add(env.link_seen(port, cycle, 1))
+        return views
+
+    def start_bounds(self, port, handover, log_end=None, limit=4096, after=None):
+        """Grant cycles (first, last) of the slot that a frame handed over in cycle handover would start in.
+
+        The frame may take a slot granted from the cycle after its handover: the first granted slot that keeps the
+        wire rule after the frames that started ahead of it, or a later one by up to 1 ns of rounding. after is the
+        slot of a frame that started ahead of it, which bounds the start too. None when no such slot has been granted
+        yet.
+        """
+        env = self.env
+        mac = env.mac_tx
+        rl = mac.rl
+        log = mac.sof_log[port] if log_end is None else mac.sof_log[port][:log_end]
+        history = mac.history[port]
+        known = (env.cycle or 0) + rl
+        begin = handover + 1 + rl if after is None else max(handover + 1 + rl, after + 1)
+        first = None
+        busy = {}
+        for slot in range(begin, min(begin + limit, known + 1)):
+            offset = history.get(slot)
+            if offset is None:
+                continue
+            index = bisect_left(log, slot, key=itemgetter(0))
+            start = slot * CYCLE_TIME + offset * SUBNS_TIME
+            if index:
+                ahead, subns, _, length = log[index - 1]
+                if index not in busy:
+                    busy[index] = self.last_beat(port, ahead, length)
+                if slot <= busy[index]:
+                    continue
+                end = ahead * CYCLE_TIME + subns * SUBNS_TIME + (length + WIRE_GAP_BYTES) * BYTE_TIME
+            else:
+                return slot - rl, slot - rl
+            if first is None and start >= end:
+                first = slot - rl
+            if start >= end + engine.TIME_UNIT_PER_NS:
+                return first, slot - rl
+        return None
+
+    def last_beat(self, port, slot, length):
+        """Slot of the last beat of a frame that started in slot, with a beat in every granted slot."""
+        history = self.env.mac_tx.history[port]
+        beats = (length + 7) // 8
+        for cycle in range(slot, slot + 64 * beats):
+            if cycle in history:
+                beats -= 1
+                if not beats:
+                    return cycle
+        return slot + (length + 7) // 8 - 1
+
+    def risen_while_waiting(self, port, head, grant):
+        """A Follow_Up copy handed over while the link was down may leave if it still waited for its residence.
+
+        It can have waited in cycle k + 1 of the rise in cycle k only if its Sync copy was stamped on the port and
+        the copy itself started in a slot granted from k + 2 on.
+        """
+        env = self.env
+        if not self.waits_for_residence(head) or self.two_step.slot(port, head.record) is None:
+            return False
+        rise = next((cycle for cycle, up in env.link_edges[port] if up and cycle >= head.handover), None)
+        if rise is None or grant < rise + 2:
+            return False
+        return False not in {env.link_seen(port, cycle, 1) for cycle in range(rise + 2, grant + 1)}
+
+    def link_sent(self, port, head, frame):
+        """A fabric frame left whole; the link must not have been seen down from its handover to its grant."""
+        env = self.env
+        grant = frame.slot - env.mac_tx.rl
+        if head.handover is None:
+            views = {env.link_seen(port, grant, 1)}
+        else:
+            views = self.link_views(port, head.handover, grant)
+        if False in views and not (head.handover is not None and self.risen_while_waiting(port, head, grant)):
             env.error(
                 f"port {port}: frame handed over in cycle {head.handover} with its slot granted in cycle {grant} "
                 f"was sent, expected a discard (link_up edges {env.link_edges[port][-4:]})"
             )
         self.cover_link(port, head.handover, grant, "sent")
+        self.start_judged(port, head, frame)
         self.last_sent[port] = (grant, env.cycle or 0, frame.cross, len(frame.data), frame.slot)
 
-    def latest_grant(self, port, head, previous):
-        """Grant cycle by which a frame right behind the last sent one must have started, or None if unknown.
+    def start_judged(self, port, head, frame):
+        """A fabric frame starts in the first granted slot from its handover on that keeps the wire rule, or the next.
 
-        Only a frame already handed over when its predecessor started is bounded, and then by the first granted
-        slot that keeps the wire rule with 1 ns to spare, because the engine may round a start one slot later.
+        A frame without metadata has no handover by the rule, and a Follow_Up copy with a handle may wait for its
+        residence. A generated frame that started ahead of the frame may have taken its place, so the search begins
+        behind it.
         """
         env = self.env
-        mac = env.mac_tx
-        last = self.last_sent[port]
-        if last is None or head.handover is None:
-            return None
-        grant, last_slot, cross, length, sof_slot = last
-        log = mac.sof_log[port]
-        if len(log) < -previous or log[previous][0] != sof_slot or head.handover >= grant:
-            return None
-        earliest = cross + (length + WIRE_GAP_BYTES) * BYTE_TIME
-        history = mac.history[port]
-        slots = sorted(slot for slot in history if slot > last_slot)
-        for slot in slots:
-            start = slot * CYCLE_TIME + history[slot] * SUBNS_TIME
-            if start >= earliest + engine.TIME_UNIT_PER_NS:
-                return slot - mac.rl
-        return None
+        if head.handover is None or head.record is None or self.waits_for_residence(head):
+            return
+        rl = env.mac_tx.rl
+        grant = frame.slot - rl
+        log = env.mac_tx.sof_log[port]
+        ahead = bisect_left(log, frame.slot, key=itemgetter(0))
+        after = log[ahead - 1][0] if ahead else None
+        bounds = self.start_bounds(port, head.handover, ahead, after=after)
+        if bounds is None or not bounds[0] <= grant <= bounds[1]:
+            env.error(
+                f"port {port}: frame handed over in cycle {head.handover} started in the slot granted in cycle "
+                f"{grant}, expected the slot granted in cycles {bounds} (frame ahead in slot {after}, RL {rl})"
+            )
+            return
+        self.link_cover[port][("start", grant - bounds[0], "sent")] += 1
+
+    def generated_sent(self, frame):
+        """A frame the engine generated left; it was taken before the cycle that granted its first slot."""
+        env = self.env
+        port = frame.port
+        grant = frame.slot - env.mac_tx.rl
+        if env.link_seen(port, grant, 1) is False:
+            env.error(
+                f"port {port}: generated frame started in the slot granted in cycle {grant} while the link was down "
+                f"(link_up edges {env.link_edges[port][-4:]})"
+            )
+        self.cover_link(port, None, grant, "generated")
 
     def may_discard(self, port, head, previous=-1, quiet=False):
-        """Whether the link allows a discard of this frame, with the error raised where it forbids one."""
+        """Whether the link allows a discard of this frame, with the error raised where it forbids one.
+
+        previous is the index in the SOF log of the last frame that started ahead of this one.
+        """
         env = self.env
-        edges = env.link_edges[port]
-        if not edges and env.link >> port & 1:
-            return False
         if head.handover is None:
             return env.link_was_down(port, head.sent_cycle)
-        at_handover = env.link_seen(port, head.handover, 0)
-        if at_handover is False:
+        if env.link_seen(port, head.handover, 0) is False:
             self.cover_link(port, head.handover, None, "discarded")
             return True
-        latest = self.latest_grant(port, head, previous)
-        if latest is not None:
-            surely_up = env.link_seen(port, latest, 1) is True
-        else:
-            surely_up = not any(not up and cycle + 3 > head.handover for cycle, up in edges)
-        if at_handover is True and surely_up:
-            if quiet:
-                return False
-            env.error(
-                f"port {port}: frame handed over in cycle {head.handover} was discarded, expected it sent "
-                f"(start granted by cycle {latest}, link_up edges {edges[-4:]})"
-            )
+        log = env.mac_tx.sof_log[port]
+        bounds = self.start_bounds(port, head.handover, len(log) + previous + 1)
+        last = bounds[1] if bounds is not None else env.cycle or 0
+        if self.link_views(port, head.handover, last) == {True}:
+            if not quiet:
+                env.error(
+                    f"port {port}: frame handed over in cycle {head.handover} was discarded, expected it sent "
+                    f"(start granted in cycles {bounds}, link_up edges {env.link_edges[port][-4:]})"
+                )
             return False
-        self.cover_link(port, head.handover, latest, "discarded")
+        exact = bounds is not None and bounds[0] == bounds[1]
+        self.cover_link(port, head.handover, bounds[1] if exact else None, "discarded")
         return True
 
     def cover_link(self, port, handover, grant, outcome):
-        """Position of a frame against the nearest link_up edge, for the tests' coverage."""
-        edges = self.env.link_edges[port]
-        for cycle, up in reversed(edges):
-            if up and handover is not None and abs(handover - cycle) <= 4:
-                self.link_cover[port][("rise", handover - cycle, outcome)] += 1
-                return
-            if not up and grant is not None and abs(grant - cycle) <= 4:
-                self.link_cover[port][("fall", grant - cycle, outcome)] += 1
-                return
+        """Position of a frame against the link_up edges near it, for the tests' coverage."""
+        for cycle, up in self.env.link_edges[port]:
+            base = handover if up else grant
+            if base is not None and abs(base - cycle) <= 4:
+                self.link_cover[port][("rise" if up else "fall", base - cycle, outcome)] += 1
 
     def finish_discards(self):
         for port in range(NUM_PORTS):
@@ -1033,10 +1114,11 @@ class TopEnv:
 
     async def start(self):
         dut = self.dut
-        dut.clk.value = 0
 
-        # A falling edge on rst_n before the first clock edge, so that asynchronous resets act on every start state
-        dut.rst_n.value = 1
+        # clk and rst_n are written before the simulator's first evaluation, because a random start value of clk
+        # can otherwise give a rising edge at time 0. rst_n then falls before the first clock edge.
+        dut.clk.value = Immediate(0)
+        dut.rst_n.value = Immediate(1)
         await Timer(1, "ps")
         dut.rst_n.value = 0
         for name in (
@@ -1176,6 +1258,7 @@ class TopEnv:
         latencies = self.latencies(port, "tx", frame.slot - self.mac_tx.rl - 64, frame.slot)
         stamps = [(base + latency) & MASK64 for latency in latencies]
         self.pdelay.ports[port].sent(bytes(frame.data), frame.slot, stamps, self.error)
+        self.sb.generated_sent(frame)
         self.tx_done += 1
         for listener in self.generated_listeners:
             listener(frame)
@@ -1353,7 +1436,8 @@ class TopEnv:
         return FrameSpec(payload=payload).build()
 
     def set_link(self, port, up):
-        # A change made from the rising edge on is first present in the next cycle
+        # A change made from the rising edge on is first present in the next cycle. Changes are made at the falling
+        # edge or once the rising edge has been sampled, so none meets a clock edge and the outcome has no free cycle.
         if self.cycle is not None and self.link >> port & 1 != bool(up):
             late = get_sim_time("ps") - self.fall_time >= CLOCK_PS // 2
             self.link_edges[port].append((self.cycle + int(late), bool(up)))
@@ -1371,18 +1455,20 @@ class TopEnv:
         self.link_plan[cycle].append((port, up))
 
     def link_seen(self, port, cycle, stage):
-        """Synchronized link_up for a decision in a cycle: True, False, or None inside the window.
+        """Synchronized link_up for a decision in a cycle, True or False.
 
-        Stage 0 judges a handover, stage 1 a slot grant, which decides one cycle later.
+        A change first present in cycle k is seen from cycle k + 2. Stage 1 judges a slot grant by the level of its
+        own cycle, and stage 0 a handover by the level of the cycle after it.
         """
-        level = bool(self.link_start >> port & 1)
-        for edge, up in self.link_edges[port]:
-            if cycle >= edge + stage + 2:
-                level = up
-            elif cycle == edge + stage + 1 and up != level:
-                return None
-            else:
+        # The synchronizer is cleared by the reset, so a link up through it rises as if it changed in cycle -1
+        edges = self.link_edges[port]
+        level = False
+        if self.link_start >> port & 1:
+            edges = [(-1, True)] + edges
+        for edge, up in edges:
+            if cycle + 1 - stage < edge + 2:
                 break
+            level = up
         return level
 
     def watch_handover(self, n):
@@ -1398,6 +1484,10 @@ class TopEnv:
             data = resolved(getattr(dut, f"fab_tx{port}_tdata"))
             head = next((item for item in self.sb.tx[port] if item.handover is None), None)
             if head is None or data is None or lanes(data, 0xFF)[: len(head.frame)] != head.frame[:8]:
+                continue
+            # A beat without metadata is no handover of a frame that carries it, even with the same first bytes
+            user = resolved(getattr(dut, f"fab_tx{port}_tuser"))
+            if head.record is not None and not (user or 0) >> engine.META_BITS & 1:
                 continue
             head.handover = n
             self.handovers[port].append((n, len(head.frame)))
@@ -1464,3 +1554,20 @@ async def run(dut, body, seed_value, max_cycles):
 
     await with_timeout(whole(), max_cycles * CLOCK_PS, "ps")
     return env
+
+
+async def burst_at(apb, transfers, at):
+    """Transfers (address, write, data, strb) back to back as Apb.burst, the first with its access cycle at."""
+    dut = apb.env.dut
+    results = []
+    async with apb.lock:
+        await FallingEdge(dut.clk)
+        await apb._wait_for(at - 1)
+        for index, (address, write, data, strb) in enumerate(transfers):
+            if index:
+                await FallingEdge(dut.clk)
+            results.append(await apb._transfer(address, write, data, strb, 64))
+        await FallingEdge(dut.clk)
+        dut.psel.value = 0
+        dut.penable.value = 0
+    return results
