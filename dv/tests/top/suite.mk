@@ -6,5 +6,5 @@ SUITE_MODULES  := test_regs test_clock test_pair test_all_ports test_correction 
                   test_two_step test_two_step_corners \
                   test_servo_lock test_servo_lock_two_step test_servo test_servo_response test_rate_ratio \
                   test_header test_irq \
-                  test_wire
-SUITE_KNOWN    := test_link.link_window_edges
+                  test_wire test_meet
+SUITE_KNOWN    :=

@@ -6,10 +6,12 @@ import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
 import engine
+import pdelay
 import regs
 from engine import NUM_PORTS
-from frames import FOLLOW_UP, SYNC, TWO_STEP_FLAG, FrameSpec, ptp_message, with_fcs
-from pdelay_env import INTERVAL, bring_up, neighbors_for
+from frames import FOLLOW_UP, PDELAY_REQ, PDELAY_RESP, SYNC, TWO_STEP_FLAG, FrameSpec, ptp_message, with_fcs
+from pdelay import port_identity
+from pdelay_env import INTERVAL, NEIGHBOR_IPV4, bring_up, neighbors_for, set_identity, set_requester
 from test_clock import step_to_boundary
 from topenv import run
 from traffic import setup_domains
@@ -451,3 +453,61 @@ async def peer_delay_sources(dut):
             neighbor.interval = None
 
     await run(dut, body, 1804, 140_000)
+
+
+@cocotb.test()
+async def peer_delay_overflow_source(dut):
+    """evt_overflow from Pdelay responses on every p2p port at once, behind the answer that completes an exchange."""
+
+    async def body(env):
+        irq = Irq(env)
+        port = 6
+        strays = 24
+        await setup_domains(env)
+        await set_identity(env)
+        env.fabric.routes = {}
+        for other in range(NUM_PORTS):
+            await env.write(regs.port_mode(other), regs.PORT_P2P)
+        await set_requester(env, port, 0, 20_000)
+        responder = port_identity(0x001B_19FF_FE00_6601, 1)
+
+        # The answer completes the exchange, and responses to no open exchange follow on every port with no idle cycle
+        def answer(frame):
+            parsed = pdelay.parse(bytes(frame.data))
+            if frame.port != port or parsed is None or parsed.message.msg_type != PDELAY_REQ:
+                return
+            request = parsed.message
+            for target in range(NUM_PORTS):
+                cycle = env.cycle + 30
+                mac = bytes([0x02, 0xA0, 0xB0, 0xC0, 0xD0, target])
+                for index in range(strays + 1):
+                    if index == 0 and target != port:
+                        continue
+                    sequence = request.seq_id if index == 0 else (request.seq_id + 100 + index) & 0xFFFF
+                    message = pdelay.Message(PDELAY_RESP, sequence, request.domain, 0, 0, responder, 0, request.src_port_id)
+                    data = pdelay.build(message, False, mac, NEIGHBOR_IPV4)
+                    env.mac_rx.send(target, data, first_beat=cycle)
+                    cycle += -(-len(data) // 8)
+
+        env.generated_listeners.append(answer)
+
+        async def request(start):
+            await env.write(regs.pdly_interval(port), 1000)
+            await env.write(regs.pdly_cfg(port), env.pdelay.ports[port].cfg | regs.PDLY_ENABLE)
+
+        trial = await irq.source("pdly_evt_overflow", regs.INT_EVT_OVERFLOW, None, request, 1500)
+        await env.write(regs.pdly_cfg(port), env.pdelay.ports[port].cfg & ~regs.PDLY_ENABLE)
+        await env.drain()
+        lost = [await env.read(counter(other, "pdly_evt_overflow")) for other in range(NUM_PORTS)]
+        discarded = [await env.read(counter(other, "pdly_discarded")) for other in range(NUM_PORTS)]
+        env.log.info("%d responses behind an answer on every port: lost for a busy unit %s, discarded %s", strays, lost, discarded)
+        if trial is None and any(lost):
+            env.error(f"pdly_evt_overflow counts {lost} but evt_overflow never raised irq")
+        elif trial is None:
+            env.log.warning("pdly_evt_overflow not reached with %d Pdelay_Resp frames back to back on every port", strays)
+        for other in range(NUM_PORTS):
+            if lost[other] + discarded[other] != strays:
+                env.error(f"port {other}: of {strays} stray responses {lost[other]} were lost and {discarded[other]} discarded")
+        await env.check_counters(skip=("pdly_evt_overflow", "pdly_discarded"))
+
+    await run(dut, body, 1805, 20_000)
