@@ -72,7 +72,9 @@ First review
      - high
      - The ingress record travels in band with the last beat, ``engine_ready`` tells the fabric and MACs, and the
        egress path resynchronizes on the first beat with metadata.
-     - ``top/test_reset.reset_mid_traffic``: reset in mid-traffic, then a frame and an APB access in the first cycle after release
+     - ``top/test_reset.reset_mid_traffic``: reset in mid-traffic, then a frame and an APB access in the first cycle
+       after release; ``top/test_reset.reset_every_unit``: the same with every unit busy, at eight reset positions
+       and lengths, some with a second reset
    * - DR9
      - A PHC step during open peer-delay exchanges and servo pairs gave wrong link delays and a second step.
      - high

@@ -17,8 +17,8 @@ Clock and reset
 ---------------
 
 The engine has one clock (``clk``, 425 MHz) and one active-low asynchronous reset (``rst_n``). Reset release is
-synchronized inside the engine. ``engine_ready`` is low while ``rst_n`` is low and while the synchronized reset is
-held, and rises a few cycles after ``rst_n`` rises.
+synchronized inside the engine. ``engine_ready`` falls with ``rst_n``, stays low while the synchronized reset is held,
+and rises at the third rising clock edge that samples ``rst_n`` high.
 
 Cycle 0 is the first cycle in which ``engine_ready`` reads 1. Time in this document is counted in cycles from cycle 0.
 In cycle ``n`` the exported ``cycle_count`` reads ``n mod 256``.
@@ -33,7 +33,8 @@ While ``engine_ready`` is low, no port accepts a transfer:
 * After reset, the egress path ignores fabric beats until a beat with ``fab_tx_meta_valid`` arrives.
 
 All registers return to their reset values, and all frames inside the engine are lost. The first APB access and the
-first frame may come in cycle 0.
+first frame may come in cycle 0. An APB access whose ``psel`` and ``penable`` are held high across the reset takes
+cycle 0 as its access cycle.
 
 Ports
 -----

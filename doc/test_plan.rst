@@ -48,18 +48,43 @@ Top level
    * - error frames
      - truncated, malformed, FCS-errored and MAC-errored frames forwarded untouched with their class and counted; a tag
        too old gives a poisoned frame
-   * - link down
-     - a link going down with frames in flight; frames sent or discarded whole and counted
+   * - link down (``test_link``)
+     - a link going down with frames in flight; frames sent or discarded whole and counted; ``link_up`` edges placed
+       against observed handovers and grants so that the frames on both sides of every edge of the rule are reached,
+       each judged exactly; every start of frame in the slot the start rule gives; generated Pdelay_Req frames over
+       flaps, and a request discarded while its predecessor's exchange is still open; the judging function fed
+       shifted outcomes, each of which must raise
    * - overflow
      - fabric backpressure fills the ingress FIFO; cut frames end with class Overflow, later frames are intact
    * - line rate
      - untagged one-step Syncs launched on all 8 ports in one cycle; short frames back to back with every start of
        frame meeting the wire rule
-   * - reset
-     - reset in mid-traffic on all ports, then a frame and an APB access in the first cycle after release
-   * - registers
+   * - reset (``test_reset``)
+     - reset in mid-traffic on all ports, then a frame and an APB access in the first cycle after release (DR8); eight
+       rounds with every unit busy (one-step and two-step traffic, Follow_Ups pending, the servo running, peer-delay
+       exchanges open, a slew, ``pps_out`` high), reset at a random cycle, at a receive first beat, at a fabric
+       handover and in an APB access cycle, of 1 cycle to random lengths, some followed by a second reset; every port
+       closed at once, ``engine_ready`` timing, every register and counter at its reset value, the fabric's tail
+       ignored, and a frame on every port and an APB access in cycle 0
+   * - registers (``test_regs``, ``test_header``)
      - every register's reset value and access type, every RW field written and read back, every unmapped address
-       answered with PSLVERR, the wait state of every access, counter clear against increment
+       answered with PSLVERR, the wait state of every access, counter clear against increment; the C header compiled
+       and compared with the specification's tables and, through APB, with the design, and its fields shown to reach
+       frames, the clock and ``irq``
+   * - interrupts (``test_irq``, ``underrun/test_underrun_irq``)
+     - every source of the interrupt table provoked at the ports, its bit set in the cycle its counter shows the event,
+       ``irq`` one cycle after status and enable meet, write-one-to-clear of single bits, a hardware set meeting a W1C
+   * - meetings (``test_regs``, ``test_irq``, ``test_meet``)
+     - every row of "Where requests meet" that concerns registers at its exact cycle: a counter write against an
+       increment, a W1C against a set, a capture against a read and between the four word reads, a snapshot against a
+       step or frequency write, a slew written during a slew, a written step against the servo's, a measurement
+       against a read of ``MEAN_LINK_DELAY``, ``RR_MEAS`` and ``SERVO_OFFSET``, register writes while a measured value
+       is in force, a generated frame against fabric frames
+   * - use case 5 (``test_wire``)
+     - all 8 ports receiving 64-byte and shortest-size event frames 20 wire bytes apart and sending back to back, no
+       stamp dropped, every frame against the model; every egress frame of this run and of a mixed two-step and
+       peer-delay run written to a capture file, its FCS checked with ``zlib.crc32`` and 57 fields per frame decoded
+       by tshark's PTP dissector compared with the model
    * - soak
      - all 8 ports with every frame shape and class, jumbo frames, zero-idle bursts, register writes, link flaps and
        resets at random points, every frame and counter against the model

@@ -59,27 +59,28 @@ These work and are tested at the top level on both simulators:
 - Transmit slots with a ready latency derived from the pipeline depths, with an assertion that every result arrives in
   time, and the engine's own account of wire time so that no start of frame is placed before the wire is free.
 - correctionField rewrite across word boundaries, UDP checksum zeroed, FCS updated so that a bad input FCS stays bad.
-- Link-down discard of whole frames with a stated one-cycle window, resynchronization after reset on the first beat with
-  metadata, `engine_ready`.
+- Link-down discard of whole frames with an exact outcome for every frame (one free cycle only where a `link_up`
+  change meets a clock edge), resynchronization after reset on the first beat with metadata, `engine_ready`.
 - Hardware clock with frequency word, slew, step with epoch, staged seconds carry, PPS, two captures and a snapshot
   read; a free-running time base for all residences, peer-delay intervals and rate ratios.
 - APB4 registers with one wait state, registered outputs and no input-to-output path at any port: port modes and
   calibration, domain table and rate ratios, peer delay, servo and tracker settings and measurements, the clock
-  commands, captures, PPS and capture interrupts, 24 saturating counters per port and 15 global counters.
-
-Not built yet: the interrupts of the servo, peer delay and the tracker, and the rest of the register map's
-interrupt sources.
+  commands, captures, link status, 24 saturating counters per port and 15 global counters.
+- Interrupts with write-one-to-clear status and an enable mask: PPS, captures, servo, tracker, receive and transmit
+  errors, lost event records, and peer-delay updates and timeouts per port.
+- The C register header is checked against the specification's tables and, through APB, against the design.
 
 ## Running
 
 | Command | What it does |
 |---|---|
-| `make ci` | the test command: lint, test, elab, formal and mutants, every step even when one fails |
+| `make ci` | the test command: lint, test, elab, formal, mutants and probes, every step even when one fails |
 | `make lint` | Verilator `-Wall`, slang and the Verible format check on `rtl/gi.f` |
 | `make test` | every cocotb test module of `dv/tests/*` on the simulator and under Verilator, in parallel |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make formal` | the tracker's no-loss and no-duplication proof at reduced size, and its cover traces |
+| `make formal` | the tracker's no-loss and no-duplication proof at reduced size with its cover traces, and the equivalence proofs of surviving mutant rows (`formal/mutants`) |
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` of the units listed in `MUTANT_UNITS` |
+| `make probes` | the planted link-down faults of `dv/mutants/probes.tsv`, each of which the link test must catch |
 | `make synth` | synthesis of the whole design for ASAP7 at 425 MHz with its timing report (not part of `make ci`) |
 
 `.ci/run` installs the Debian and Python packages and runs `make ci`. The tools, their versions and which one runs
@@ -111,41 +112,55 @@ two-engine suites on both simulators, elab, formal and the 30 mutants) took 18 m
 - Timing at 425 MHz is not met after two rounds of pipelining (`make synth`, slow corner, netlist timing): gi_patch
   -162.6 ps (FCS update), gi_egress -143.2 ps (wire accounting), the egress look-ahead queue -111.7 ps from
   `mac_tx_slot_subns`, gi_parse -86.8 ps (ingress FCS), gi_pdly -23.8 ps (generated frame CRC). The layout estimate
-  is -2.6 ps. Worst paths move by up to 100 ps between runs as synthesis trades slack for area.
+  is -2.6 ps. Worst paths move by up to 100 ps between runs as synthesis trades slack for area. The register block's
+  interrupts and link status came after that run and have not been synthesized.
 - The ASAP7 RAM macros have typical-corner timing models only, and there are no simulation models for them, so no
   netlist with macros is simulated or checked for equivalence. Layout, equivalence checks and gate-level simulation
   (`make pnr`) are not built yet.
-- Five mutant rows are waived where the limit is two (M015, M021, M026, M027, M029). Each fault is invisible at the
-  ports, and the reasons rest on reading the code: the eqy run on M026 did not finish, and M027 and M029 differ only
-  in a reset value, which was not checked with a sequential proof.
-- `top/test_link.link_window_edges` fails and is listed as a known test failure: it does not reach two of the four
-  edges of the link-down window (a discard just after a fall, and a frame handed over in the cycle of a rise), so the
-  check that a discard one frame early or late fails the tests has not been made. The scoreboard itself judges every
-  frame outside the window exactly, except generated frames, Follow_Up copies waiting for their Sync's residence, and
-  discards that do not directly follow a sent frame, which it judges loosely.
-- With a random start state, some seeds fire an assertion at the first clock edge in reset. The likely cause, not
-  confirmed, is a synchronized reset that starts low and so never falls, leaving the flops in their random state until
-  the first clock edge, where an assertion samples it (`gi_ram_1r1w` `a_waddr_range`, `gi_top`
-  `a_quiet_in_reset`, `gi_regs` `a_pready_reset`). Under Verilator at seed 1 this stops
-  `pdelay_pair/test_pdelay_pair`, which is listed as a known test failure there; it passes on the simulator.
-- `gi_trk.sv` holds about 670 lines of logic, past the house limit of about 600.
+- Mutant row M021 is waived: it changes which free tracker entry is reserved, which the ports show only as a
+  different handle value, and the specification leaves handle values free. Seven other survivors are proved
+  equivalent in `make formal`. Four of those proofs show on the module alone that the changed value is never read
+  before it is overwritten, because a direct miter of the two designs did not finish, and two of them rest on facts
+  of the surrounding design: M029 on the servo enable being low in reset and the cycle after, M033 on every egress
+  beat but the last being full.
+- The mutant table holds 37 rows where the requirement names 30, because rows never leave and parse keeps 8 rows
+  against a share of 4.
+- The testbench wrappers hold assertions off until the first clock edge in reset. Under a random start state the
+  engine's synchronized reset starts low and never falls, so the flops behind it keep random values until that edge,
+  where an assertion would sample them.
+- A Follow_Up copy that waited for its Sync's residence across a rise of `link_up` may be discarded without an error,
+  because the ports do not show the cycle of the residence write. Generated frames are judged by their grant cycle,
+  because the cycle the engine takes them is not visible. No test makes a `link_up` change meet a clock edge, so the
+  free cycle of that case is never exercised.
+- `pdly_evt_overflow` was never provoked (24 stray responses on each of 8 ports behind a completing exchange lost
+  nothing), so its counter and interrupt are only seen at 0.
+- The meeting of a tracker request and an egress operation on one entry is placed at its exact cycle only in the
+  tracker's own testbench, because the top-level ports do not show those cycles.
+- The capture registers have no snapshot, so a capture between the reads of the four words mixes two stamps. The
+  specification gives the read sequence that avoids it.
+- tshark reports no FCS status behind a VLAN tag, so those frames are checked by `zlib.crc32` alone, and its PRP
+  trailer heuristic and PTP sequence analysis are turned off, because the heuristic misread random message bytes as a
+  trailer on 2 of 19,200 frames.
+- In `gi_patch` the CRC byte select for lanes 4 to 7 reaches past bit 31 outside the FCS mask. It is harmless, because
+  those lanes are masked, but it gives X in four-state simulation. Synthesis lint warns that `gi_ram_1r1w` at depths 6
+  and 48 can be read past its last entry, which its FIFO pointers never do.
 - A Follow_Up directly behind its Sync waits about 16 cycles longer than L + 4, because the residence is stored only at
   the Sync's last beat, so that a Sync poisoned by an underrun stores nothing.
 - The specification gives no bound on how long peer delay takes to publish a measurement or to answer. With all 8
   ports completing together, NRR was seen up to about 1,100 cycles late, and a two-step Pdelay_Resp_Follow_Up up to
   about 1,140 cycles after its Pdelay_Resp, so a neighbour with a timeout under about 2,000 cycles would time out.
+  Nor does it give the cycle in which a due Pdelay_Req becomes ready to go.
 - neighborRateRatio uses `t3 + CF_follow_up`, which is the responder's time only if the responder carries exactly
   the fraction of t3 in that field.
-- The servo tests take the cycle in which a new frequency word comes into force from the design's own snapshot, run
-  one seed, never reset in the middle of a run, and never provoke `servo_evt_overflow`.
+- The servo tests take the cycle in which a new frequency word comes into force from the design's own snapshot and
+  run one seed. The cycle in which `RR_MEAS` takes a new ratio is found by reading, so that check shows repeatability
+  only.
 - The soak keeps Pdelay_Req off peer-to-peer ports, so generated frames are not mixed into it. They are covered by the
-  peer-delay suites and `top/test_corners`.
+  peer-delay suites, `top/test_corners`, `top/test_link` and `top/test_wire`.
 - A 4-bit handle generation lets a stale handle alias its entry after 16 reuses, which the handle format allows.
 - R of 2^40 or more cannot be reached at the top level in simulated time. The limit is tested at the correction
   pipeline's own testbench only.
-- Register bits that the specification does not name are not checked to read 0.
-- Interrupts of the servo, peer delay and the tracker are not built. The interrupt status holds PPS and the captures.
-- Line and branch coverage and the protocol dissector check are not run yet.
+- Line and branch coverage is not run yet.
 
 ## Layout
 
