@@ -30,25 +30,17 @@ module pdly_address_unread
   );
 
   // Reset at the start, and cycles since the last reset
-  logic started = 1'b0;
+  logic started;
   logic [1:0] since_reset;
 
-  always_ff @(posedge clk) begin
-    started <= 1'b1;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_reset <= '0;
-    end else if (since_reset != 2'd3) begin
-      since_reset <= since_reset + 2'd1;
-    end
-  end
+  reset_start u_reset_start (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .started    (started),
+    .since_reset(since_reset)
+  );
 
   always_comb begin
-    if (!started) begin
-      assume (!rst_n);
-    end
   end
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port

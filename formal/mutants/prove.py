@@ -28,15 +28,32 @@ PROOFS = {
         # The changed field itself, which nothing reads
         "unpaired": ["anchor_value", "u_meas.anchor_value"],
     },
-    "M027": {"method": "invariant", "module": "gi_pdly", "harness": ["pdly_address_unread.sv"], "depth": 4},
+    "M027": {
+        "method": "invariant",
+        "module": "gi_pdly",
+        "harness": ["reset_start.sv", "pdly_address_unread.sv"],
+        "depth": 4,
+    },
     "M029": {
         "method": "invariant",
         "module": "gi_servo",
-        "harness": ["servo_env.sv", "servo_error_unread.sv"],
+        "harness": ["reset_start.sv", "servo_env.sv", "servo_error_unread.sv"],
         "depth": 4,
     },
-    "M033": {"method": "invariant", "module": "gi_egress_launch", "harness": ["launch_wire_start.sv"], "depth": 3},
-    "M035": {"method": "invariant", "module": "gi_egress_launch", "harness": ["launch_first_take.sv"], "depth": 4},
+    "M033": {
+        "method": "invariant",
+        "module": "gi_egress_launch",
+        "harness": ["reset_start.sv", "launch_harness.sv"],
+        "parameters": {"WireStart": 1},
+        "depth": 3,
+    },
+    "M035": {
+        "method": "invariant",
+        "module": "gi_egress_launch",
+        "harness": ["reset_start.sv", "launch_harness.sv"],
+        "parameters": {"WireStart": 0},
+        "depth": 4,
+    },
     "M038": {"method": "equiv", "module": "gi_hdr_walk", "unpaired": ["beat_offset_after"]},
 }
 
@@ -97,6 +114,7 @@ def prove_equiv(row, spec, folder, mutant):
 def prove_invariant(row, spec, folder, mutant):
     harness = [HERE / name for name in spec["harness"]]
     top = harness[-1].stem
+    parameters = "".join(f" -G {name}={value}" for name, value in spec.get("parameters", {}).items())
     passed = []
     for side in ("design", "mutant"):
         files = [mutant if side == "mutant" and path == ROOT / row["file"] else path for path in sources()]
@@ -113,7 +131,7 @@ def prove_invariant(row, spec, folder, mutant):
                     "",
                     "[script]",
                     f"read_slang -DSYNTHESIS -DDUT={spec['module']} "
-                    f"{' '.join(path.name for path in files + harness)} --top {top}",
+                    f"{' '.join(path.name for path in files + harness)} --top {top}{parameters}",
                     f"prep -top {top}",
                     "",
                     "[files]",

@@ -24,25 +24,17 @@ module servo_error_unread
   );
 
   // Reset at the start, and cycles since the last reset
-  logic started = 1'b0;
+  logic started;
   logic [1:0] since_reset;
 
-  always_ff @(posedge clk) begin
-    started <= 1'b1;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_reset <= '0;
-    end else if (since_reset != 2'd3) begin
-      since_reset <= since_reset + 2'd1;
-    end
-  end
+  reset_start u_reset_start (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .started    (started),
+    .since_reset(since_reset)
+  );
 
   always_comb begin
-    if (!started) begin
-      assume (!rst_n);
-    end
     if (started && (!rst_n || since_reset == 2'd0)) begin
       assert (!u_env.u_servo.u_mac.running);
       assert (!u_env.u_servo.cfg.servo.enable);
