@@ -7,7 +7,6 @@ from math import floor
 from pathlib import Path
 
 import cocotb
-from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Timer, gather, with_timeout
 from cocotb.utils import get_sim_time
 
@@ -101,26 +100,7 @@ class SideEnv(TopEnv):
 
     async def start(self):
         dut = self.dut
-
-        # Written before the simulator's first evaluation; rst_n then falls before the first clock edge
-        dut.clk.value = Immediate(0)
-        dut.rst_n.value = Immediate(1)
-        await Timer(1, "ps")
-        dut.rst_n.value = 0
-        for name in (
-            "mac_rx_tvalid",
-            "mac_rx_tdata",
-            "mac_rx_tkeep",
-            "mac_rx_tlast",
-            "mac_rx_terror",
-            "mac_rx_sof_cycle",
-            "mac_rx_sof_subns",
-            "mac_tx_tready",
-            "mac_tx_slot_subns",
-            "capture_in",
-        ):
-            getattr(dut, name).value = 0
-        dut.link_up.value = self.link
+        await self.enter_reset()
         await Timer(CLOCK_PS // 2, "ps")
         cocotb.start_soon(self.clock.run())
         await ClockCycles(dut.clk, 4)

@@ -1112,7 +1112,8 @@ class TopEnv:
 
     # Bring-up
 
-    async def start(self):
+    async def enter_reset(self):
+        """Reset from time 0 with the MAC side and the pins idle."""
         dut = self.dut
 
         # clk and rst_n are written before the simulator's first evaluation, because a random start value of clk
@@ -1135,6 +1136,10 @@ class TopEnv:
         ):
             getattr(dut, name).value = 0
         dut.link_up.value = self.link
+
+    async def start(self):
+        dut = self.dut
+        await self.enter_reset()
         for port in range(NUM_PORTS):
             getattr(dut, f"fab_tx{port}_tvalid").value = 0
             getattr(dut, f"fab_rx{port}_tready").value = 0
