@@ -46,6 +46,16 @@ BYTE_TIME = 139264
 WIRE_GAP_BYTES = 20
 
 
+def cross_time(slot, subns):
+    """Time at which a start of frame in a slot with offset subns crosses the reference plane."""
+    return slot * CYCLE_TIME + subns * SUBNS_TIME
+
+
+def wire_free(cross, length):
+    """Earliest crossing time of the next start of frame after a frame of length bytes, by the wire rule."""
+    return cross + (length + WIRE_GAP_BYTES) * BYTE_TIME
+
+
 class Cls(IntEnum):
     NON_PTP = 0
     PTP = 1

@@ -11,7 +11,7 @@ from cocotb.triggers import with_timeout
 import engine
 import regs
 from correction import CF_MAX, CF_MIN, RESIDENCE_LIMIT, RR_LIMIT, RR_MIN
-from engine import BYTE_TIME, CYCLE_TIME, MASK64, NUM_DOMAINS, NUM_PORTS, SUBNS_MAX, SUBNS_TIME, WIRE_GAP_BYTES, Cls
+from engine import CYCLE_TIME, MASK64, NUM_DOMAINS, NUM_PORTS, SUBNS_MAX, Cls, cross_time, wire_free
 from frames import (
     ANNOUNCE,
     DELAY_REQ,
@@ -912,11 +912,11 @@ class Cover:
                 slot0, sub0, _, bytes0 = log[index - 1]
                 slot, _, _, _ = log[index]
                 last_beat = slot0 + (bytes0 + 7) // 8 - 1
-                earliest = slot0 * CYCLE_TIME + sub0 * SUBNS_TIME + (bytes0 + WIRE_GAP_BYTES) * BYTE_TIME
+                earliest = wire_free(cross_time(slot0, sub0), bytes0)
                 if slot - last_beat > 64:
                     continue
-                refused = [u for u in range(last_beat + 1, slot) if u in granted and u * CYCLE_TIME + granted[u] * SUBNS_TIME < earliest]
-                allowed = [u for u in range(last_beat + 1, slot + 1) if u in granted and u * CYCLE_TIME + granted[u] * SUBNS_TIME >= earliest]
+                refused = [u for u in range(last_beat + 1, slot) if u in granted and cross_time(u, granted[u]) < earliest]
+                allowed = [u for u in range(last_beat + 1, slot + 1) if u in granted and cross_time(u, granted[u]) >= earliest]
                 if refused and allowed and slot in allowed[:2]:
                     self.held_back += 1
         env.cover_sof = [len(log) for log in env.mac_tx.sof_log]

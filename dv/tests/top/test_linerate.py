@@ -2,7 +2,7 @@
 
 import cocotb
 
-from engine import BYTE_TIME, CYCLE_TIME, NUM_PORTS, WIRE_GAP_BYTES
+from engine import CYCLE_TIME, NUM_PORTS, cross_time, wire_free
 from frames import SYNC
 from topenv import run
 from traffic import ppm_rate, random_calibration, setup_domains, summary
@@ -69,8 +69,8 @@ async def back_to_back_short_frames(dut):
                 continue
             granted = env.mac_tx.history[port]
             for (slot0, sub0, _, bytes0), (slot, sub, slack, _) in zip(log, log[1:]):
-                earliest = slot0 * CYCLE_TIME + sub0 * 1700 + (bytes0 + WIRE_GAP_BYTES) * BYTE_TIME
-                allowed = [u for u in sorted(granted) if u > slot0 and u * CYCLE_TIME + granted[u] * 1700 >= earliest]
+                earliest = wire_free(cross_time(slot0, sub0), bytes0)
+                allowed = [u for u in sorted(granted) if u > slot0 and cross_time(u, granted[u]) >= earliest]
                 if not allowed:
                     env.error(f"port {port}: grant history too short to judge the SOF in slot {slot}")
                     continue

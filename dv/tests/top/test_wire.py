@@ -8,7 +8,7 @@ import cocotb
 
 import capture
 import regs
-from engine import BYTE_TIME, CYCLE_TIME, NUM_PORTS, SUBNS_TIME, TIME_UNIT_PER_NS, WIRE_GAP_BYTES
+from engine import BYTE_TIME, CYCLE_TIME, NUM_PORTS, SUBNS_TIME, TIME_UNIT_PER_NS, WIRE_GAP_BYTES, cross_time, wire_free
 from frames import (
     DELAY_REQ,
     FOLLOW_UP,
@@ -220,14 +220,14 @@ class Starts:
             return slack
 
         # The engine rounds a start up by less than 1 ns, so it may miss the first allowed slot, never a later one
-        earliest = previous[0] + (previous[1] + WIRE_GAP_BYTES) * BYTE_TIME
+        earliest = wire_free(*previous)
         history = env.mac_tx.history[port]
         first = bound = None
         for slot in range(log[-1][0] + 1, n + 1):
             offset = history.get(slot)
             if offset is None:
                 continue
-            start = slot * CYCLE_TIME + offset * SUBNS_TIME
+            start = cross_time(slot, offset)
             if first is None and start >= earliest:
                 first = slot
             if start >= earliest + TIME_UNIT_PER_NS:

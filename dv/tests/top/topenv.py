@@ -29,6 +29,8 @@ from engine import (
     SUBNS_TIME,
     WIRE_GAP_BYTES,
     MASK64,
+    cross_time,
+    wire_free,
     Cls,
     Config,
     PhcModel,
@@ -352,7 +354,7 @@ class MacTx:
                 env.error(f"port {port} cycle {n}: keep {beat_keep:#04x} on a beat that is not last")
             if current is None:
                 offset = grant if grant is not None else 0
-                cross = n * CYCLE_TIME + offset * SUBNS_TIME
+                cross = cross_time(n, offset)
                 slack = self.check_wire(port, n, cross)
                 current = TxFrame(port, bytearray(), n, offset, cross)
                 current.slack = slack
@@ -379,7 +381,7 @@ class MacTx:
         previous = self.last_cross[port]
         if previous is None:
             return None
-        earliest = previous[0] + (previous[1] + WIRE_GAP_BYTES) * BYTE_TIME
+        earliest = wire_free(*previous)
         if cross < earliest:
             self.env.error(
                 f"port {port} slot {n}: SOF crosses {(earliest - cross) / engine.TIME_UNIT_PER_NS:.3f} ns "
@@ -907,14 +909,14 @@ class Scoreboard:
             if offset is None:
                 continue
             index = bisect_left(log, slot, key=itemgetter(0))
-            start = slot * CYCLE_TIME + offset * SUBNS_TIME
+            start = cross_time(slot, offset)
             if index:
                 ahead, subns, _, length = log[index - 1]
                 if index not in busy:
                     busy[index] = self.last_beat(port, ahead, length)
                 if slot <= busy[index]:
                     continue
-                end = ahead * CYCLE_TIME + subns * SUBNS_TIME + (length + WIRE_GAP_BYTES) * BYTE_TIME
+                end = wire_free(cross_time(ahead, subns), length)
             else:
                 return slot - rl, slot - rl
             if first is None and start >= end:
