@@ -140,18 +140,33 @@ proc unit_of_module {module} {
   return "other ($module)"
 }
 
-# Module that holds a register, pin or macro of the flat netlist
+# Module that holds a register, pin or macro. Kept modules are joined by a slash and
+# flattened levels by a dot, and the last slash of a pin comes before its pin name.
 proc module_of_path {name} {
   global children top
-  set cell [lindex [split $name /] 0]
+  if {[string match */* $name]} {
+    regsub {/[^/]*$} $name "" name
+  }
   set module $top
-  foreach step [lrange [split $cell .] 0 end-1] {
+  foreach step [lrange [split $name /.] 0 end-1] {
     regsub {\[.*$} $step "" step
     if {[dict exists $children $module $step]} {
       set module [dict get $children $module $step]
     }
   }
   return $module
+}
+
+# Source module of a module of the netlist, which may carry a hash of its parameters
+# (gi_fifo__4c4dfd04) and a number for each place it was built in (gi_fifo__4c4dfd04$3)
+proc source_module {name} {
+  global module_file
+  regsub {\$.*$} $name "" base
+  regsub {__[0-9a-f]+$} $base "" base
+  if {![dict exists $module_file $base]} {
+    fail "cell_usage.txt: module $name has no source module"
+  }
+  return $base
 }
 
 # Every unit must name a module of the design, so a renamed unit does not drop out unseen
@@ -177,6 +192,10 @@ set_dont_use $dont_use
 set_thread_count $threads
 set_reset_inputs $reset
 set_design_rules -same_polarity
+
+# Every module keeps its cells apart for the figures per unit, while logic is still
+# optimised across the module borders
+set_keep_hierarchy -all -across
 
 set read_options [list -top $top]
 foreach define $defines {
@@ -220,15 +239,164 @@ if {$estimate_slack eq ""} {
   fail "no path in estimate.txt"
 }
 
+# Cell counts by module: cells and area of the module itself, the count of each library
+# cell, and the modules placed in it. The section "design hierarchy" holds the whole design.
+set usage [dict create]
+set section ""
+set in_submodules 0
+foreach line [split [read_text $out_dir/cell_usage.txt] "\n"] {
+  if {[regexp {^=== (.+) ===$} $line -> section]} {
+    dict set usage $section [dict create cells "" area "" kinds {} children {}]
+    set in_submodules 0
+  } elseif {$section eq "" || [string trim $line] eq ""} {
+    continue
+  } elseif {[regexp {^\s*(\d+)\s+([0-9.]+)\s+cells$} $line -> count area]} {
+    dict set usage $section cells $count
+    dict set usage $section area $area
+  } elseif {[regexp {^\s*\d+\s+-\s+submodules$} $line]} {
+    set in_submodules 1
+  } elseif {$in_submodules && [regexp {^\s*(\d+)\s+-\s+(\S+)$} $line -> count child]} {
+    dict set usage $section children $child $count
+  } elseif {[regexp {^\s*(\d+)\s+([0-9.]+)\s+(\S+)$} $line -> count area kind]} {
+    dict set usage $section kinds $kind $count
+  } elseif {[regexp {^\s*\d+\s+-\s+ports?( bits)?$} $line] || [regexp {^\s*Chip area|^\s*of which} $line]} {
+    continue
+  } else {
+    fail "cell_usage.txt: cannot read \"[string trim $line]\""
+  }
+}
+foreach section [list $top "design hierarchy"] {
+  if {![dict exists $usage $section] || [dict get $usage $section cells] eq ""} {
+    fail "cell_usage.txt: no cells of $section"
+  }
+}
+
 # Macros are the cells of the macro Liberty files, one cell a file
 set macro_names [lmap path $macro_liberty {file rootname [file rootname [file tail $path]]}]
 set macro_count 0
 set macro_kinds {}
-foreach line [split [read_text $out_dir/cell_usage.txt] "\n"] {
-  if {[regexp {^\s*(\d+)\s+[0-9.]+\s+(\S+)$} $line -> count kind] && [lsearch -exact $macro_names $kind] >= 0} {
+dict for {kind count} [dict get $usage "design hierarchy" kinds] {
+  if {[lsearch -exact $macro_names $kind] >= 0} {
     incr macro_count $count
     lappend macro_kinds "$kind x$count"
   }
+}
+
+# Register cells, without the macros, which count as registers in timing
+set register_kinds [dict create]
+foreach cell [all_registers -cells] {
+  set kind [get_property $cell ref_name]
+  if {[lsearch -exact $macro_names $kind] < 0} {
+    dict set register_kinds $kind 1
+  }
+}
+
+# Figures of one module without the modules placed in it
+proc module_figures {module} {
+  global usage register_kinds macro_names
+  if {![dict exists $usage $module]} {
+    fail "cell_usage.txt: no section for module $module"
+  }
+  set registers 0
+  set macros [dict create]
+  set counted 0
+  dict for {kind count} [dict get $usage $module kinds] {
+    incr counted $count
+    if {[dict exists $register_kinds $kind]} {
+      incr registers $count
+    }
+    if {[lsearch -exact $macro_names $kind] >= 0} {
+      dict incr macros $kind $count
+    }
+  }
+  set cells [dict get $usage $module cells]
+  if {$cells eq ""} {
+    set cells 0
+    set area 0.0
+  } else {
+    set area [dict get $usage $module area]
+  }
+  if {$counted != $cells} {
+    fail "cell_usage.txt: module $module has $cells cells but $counted by kind"
+  }
+  return [list $cells $registers $area $macros]
+}
+
+# Walk the hierarchy from the top with the number of places of each module. A module of
+# common counts in common, and once more under the unit whose module holds it.
+set unit_figures [dict create]
+set holder_figures [dict create]
+proc add_figures {table key count figures} {
+  upvar $table sums
+  lassign $figures cells registers area macros
+  if {![dict exists $sums $key]} {
+    dict set sums $key [list 0 0 0.0 [dict create]]
+  }
+  lassign [dict get $sums $key] sum_cells sum_registers sum_area sum_macros
+  dict for {kind number} $macros {
+    dict incr sum_macros $kind [expr {$count * $number}]
+  }
+  dict set sums $key [list [expr {$sum_cells + $count * $cells}] [expr {$sum_registers + $count * $registers}] \
+    [expr {$sum_area + $count * $area}] $sum_macros]
+}
+
+set pending [list [list $top 1 $top]]
+set module_places 0
+while {[llength $pending] > 0} {
+  set pending [lassign $pending item]
+  lassign $item module count holder
+  incr module_places $count
+  set unit [unit_of_module [source_module $module]]
+  set figures [module_figures $module]
+  add_figures unit_figures $unit $count $figures
+  if {$unit eq "common"} {
+    add_figures holder_figures $holder $count $figures
+  } else {
+    set holder $unit
+  }
+  dict for {child number} [dict get $usage $module children] {
+    lappend pending [list $child [expr {$count * $number}] $holder]
+  }
+}
+
+# The units must add up to the whole design
+set sum_cells 0
+set sum_registers 0
+set sum_area 0.0
+set sum_macros 0
+set total_macros [dict create]
+dict for {unit value} $unit_figures {
+  lassign $value cells registers area macros
+  incr sum_cells $cells
+  incr sum_registers $registers
+  set sum_area [expr {$sum_area + $area}]
+  dict for {kind number} $macros {
+    incr sum_macros $number
+    dict incr total_macros $kind $number
+  }
+}
+if {$sum_cells != $figure(cells) || $sum_registers != $figure(registers) || $sum_macros != $macro_count ||
+    abs($sum_area - $figure(area)) > 0.5} {
+  fail "units give $sum_cells cells, $sum_registers registers, $sum_macros macros and [format %.1f $sum_area] um2,\
+    the design $figure(cells), $figure(registers), $macro_count and $figure(area)"
+}
+
+proc macro_text {macros} {
+  set parts {}
+  foreach kind [lsort [dict keys $macros]] {
+    lappend parts "$kind x[dict get $macros $kind]"
+  }
+  return [join $parts ", "]
+}
+
+proc figure_row {name value} {
+  lassign $value cells registers area macros
+  set count 0
+  foreach number [dict values $macros] {
+    incr count $number
+  }
+  return [string trimright [format "  %-16s %9d %9d %10.1f %6d  %s" $name $cells $registers $area $count \
+    [macro_text $macros]]]
 }
 
 # Worst end point of every group
@@ -336,6 +504,32 @@ lappend lines [format "  %-36s %10d" "cells" $figure(cells)]
 lappend lines [format "  %-36s %10d" "registers" $figure(registers)]
 lappend lines [format "  %-36s %10.1f um2" "area" $figure(area)]
 lappend lines [string trimright [format "  %-36s %10d %s" "RAM macros" $macro_count [join $macro_kinds ", "]]]
+lappend lines ""
+lappend lines "Cells, registers and area per unit ($module_places module places)"
+set table_head [format "  %-16s %9s %9s %10s %6s  %s" unit cells registers "area um2" macros kinds]
+lappend lines $table_head
+set unit_order [concat $units common $top]
+foreach unit [lsort [dict keys $unit_figures]] {
+  if {[lsearch -exact $unit_order $unit] < 0} {
+    lappend unit_order $unit
+  }
+}
+foreach unit $unit_order {
+  if {[dict exists $unit_figures $unit]} {
+    lappend lines [figure_row $unit [dict get $unit_figures $unit]]
+  } else {
+    lappend lines [figure_row $unit [list 0 0 0.0 {}]]
+  }
+}
+lappend lines [figure_row total [list $sum_cells $sum_registers $sum_area $total_macros]]
+lappend lines ""
+lappend lines "Common modules by the unit that holds them"
+lappend lines $table_head
+foreach unit [concat $units $top] {
+  if {[dict exists $holder_figures $unit]} {
+    lappend lines [figure_row $unit [dict get $holder_figures $unit]]
+  }
+}
 lappend lines ""
 lappend lines "Worst path per unit (end points: $end_count)"
 lappend lines [format "  %-12s %9s %6s  %s" unit "slack ps" depth "start -> end"]
