@@ -9,6 +9,7 @@ SYNTH_RESET := rst_n
 SYNTH_DEFINES := GI_RAM_MACROS
 
 SYNTH_THREADS ?= 2
+SYNTH_SEED ?= 0
 
 # Standard cells at the slow corner (SS, 0.63 V, 100 C), regular threshold voltage
 ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
