@@ -21,13 +21,14 @@ elab_check = gatesyn lint --top gi_top --rules chip --no-latches --clock clk --r
 
 # Synthesis of the whole design with its short report in $(BUILD_DIR)/synth/report.txt. The
 # script exits 1 on an input-to-output path or a report it cannot read, and the report is
-# shown whenever it was written.
+# shown whenever it was written. A run with another seed writes to a folder of its own, so
+# that two runs can stand side by side.
 include syn/synth.mk
 
 SYNTH_TIMEOUT ?= 1800
 SYNTH_EFFORT ?= medium
-SYNTH_DIR = $(BUILD_DIR)/synth
-SYNTH_VARIABLES := SYNTH_EFFORT SYNTH_TOP SYNTH_FILELIST SYNTH_SDC SYNTH_RESET SYNTH_DEFINES SYNTH_THREADS \
+SYNTH_DIR ?= $(BUILD_DIR)/synth$(if $(filter-out 0,$(SYNTH_SEED)),-seed$(SYNTH_SEED))
+SYNTH_VARIABLES := SYNTH_EFFORT SYNTH_TOP SYNTH_FILELIST SYNTH_SDC SYNTH_RESET SYNTH_DEFINES SYNTH_THREADS SYNTH_SEED \
   SYNTH_LIBERTY SYNTH_MACRO_LIBERTY SYNTH_LEF SYNTH_WIRE_RC SYNTH_DONT_USE SYNTH_UNITS SYNTH_COMMON_DIR
 
 synth_run = rm -f $(SYNTH_DIR)/report.txt && mkdir -p $(SYNTH_DIR) && \

@@ -38,6 +38,7 @@ set filelist [setting SYNTH_FILELIST]
 set sdc [setting SYNTH_SDC]
 set reset [setting SYNTH_RESET]
 set threads [setting SYNTH_THREADS]
+set seed [setting SYNTH_SEED]
 set liberty [setting SYNTH_LIBERTY]
 set macro_liberty [setting SYNTH_MACRO_LIBERTY]
 set lef [setting SYNTH_LEF]
@@ -47,6 +48,12 @@ set units [setting SYNTH_UNITS]
 set common_dir [setting SYNTH_COMMON_DIR]
 set effort [setting SYNTH_EFFORT]
 set defines [expr {[info exists env(SYNTH_DEFINES)] ? $env(SYNTH_DEFINES) : ""}]
+
+foreach {name value} [list SYNTH_THREADS $threads SYNTH_SEED $seed] {
+  if {![string is digit -strict $value]} {
+    fail "setting $name is no whole number ($value)"
+  }
+}
 
 foreach path [concat $filelist $sdc $liberty $macro_liberty $lef $wire_rc] {
   if {![file readable $path]} {
@@ -204,7 +211,7 @@ foreach define $defines {
 read_rtl {*}$read_options $sources
 read_sdc $sdc
 
-synthesize -effort $effort
+synthesize -effort $effort -seed $seed
 write_netlist $out_dir/$top.v
 
 # Raw reports
@@ -494,6 +501,7 @@ write_text $out_dir/io_paths.txt [join [concat $io_lines {""}] \n]
 set clock [lindex [all_clocks] 0]
 set lines {}
 lappend lines "Synthesis of $top for ASAP7, slow corner, clock [get_full_name $clock] of [get_property $clock period] ps"
+lappend lines "Run with seed $seed, $threads thread[expr {$threads == 1 ? "" : "s"}], effort $effort"
 lappend lines ""
 lappend lines "Worst setup slack"
 lappend lines [format "  %-36s %10.1f ps" "netlist timing, ideal clock" $figure(worst)]
