@@ -1,7 +1,9 @@
 // First-word fall-through FIFO. Up to SmallDepth entries it is a flop array read through
 // a mux. Deeper FIFOs keep their entries in gi_ram_1r1w and prefetch the head into a
 // two-entry output stage, so rdata always comes from a flop and a push into an idle
-// FIFO is visible in the next cycle.
+// FIFO is visible in the next cycle. That path costs three words of registers beyond the
+// entries (the RAM's read register and the stage), more than a mux of up to eight entries
+// costs in time.
 
 module gi_fifo #(
   parameter type T = logic [7:0],
@@ -19,7 +21,7 @@ module gi_fifo #(
   output logic [CountW-1:0] count
 );
 
-  localparam int unsigned SmallDepth = 4;
+  localparam int unsigned SmallDepth = 8;
   localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1;
   localparam int unsigned StageDepth = 2;
 
