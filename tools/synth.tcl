@@ -272,6 +272,11 @@ foreach line [split [read_text $out_dir/cell_usage.txt] "\n"] {
     fail "cell_usage.txt: cannot read \"[string trim $line]\""
   }
 }
+# A design without kept modules below its top has no section of the whole design
+if {![dict exists $usage "design hierarchy"] && [dict exists $usage $top] &&
+    [dict size [dict get $usage $top children]] == 0} {
+  dict set usage "design hierarchy" [dict get $usage $top]
+}
 foreach section [list $top "design hierarchy"] {
   if {![dict exists $usage $section] || [dict get $usage $section cells] eq ""} {
     fail "cell_usage.txt: no cells of $section"
