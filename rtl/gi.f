@@ -1,6 +1,8 @@
 rtl/gi_pkg.sv
 rtl/gi_pdly_pkg.sv
 rtl/gi_servo_pkg.sv
+rtl/common/gi_crc32_data.sv
+rtl/common/gi_crc32_fold.sv
 rtl/common/gi_crc32_step.sv
 rtl/common/gi_div.sv
 rtl/common/gi_fifo.sv

@@ -7,32 +7,28 @@ module gi_crc32_step (
   output logic [31:0] crc_out
 );
 
-  localparam logic [31:0] Polynomial = 32'hEDB8_8320;
-  localparam int unsigned MaxBytes = 8;
+  localparam int unsigned CrcBytes = 4;
 
-  logic [MaxBytes:0][31:0] partial;
+  logic [31:0] merged;
+  logic [31:0] carry;
 
-  function automatic logic [31:0] crc_bytes(input logic [31:0] crc, input logic [63:0] value, input int unsigned count);
-    logic [31:0] result;
-    result = crc;
-    for (int unsigned bit_index = 0; bit_index < 8 * count; bit_index++) begin
-      result = {1'b0, result[31:1]} ^ ((result[0] ^ value[bit_index]) ? Polynomial : 32'h0);
-    end
-    return result;
-  endfunction
+  // The register enters like the first four data bytes, so one data matrix serves both
+  gi_crc32_data u_data (
+    .data     (data ^ {32'h0, crc_in}),
+    .bytes    (bytes),
+    .remainder(merged)
+  );
 
-  // Each byte count gets its own flat XOR tree, so the byte count only drives the final mux
-  // and the depth stays that of the eight-byte case.
-  for (genvar count = 0; count <= MaxBytes; count++) begin : g_count
-    assign partial[count] = crc_bytes(crc_in, data, count);
-  end
-
+  // Register bits that a beat of fewer than four bytes does not shift out
   always_comb begin
-    if (bytes >= 4'(MaxBytes)) begin
-      crc_out = partial[MaxBytes];
-    end else begin
-      crc_out = partial[bytes];
+    carry = '0;
+    for (int count = 0; count < CrcBytes; count++) begin
+      if (bytes == 4'(count)) begin
+        carry = crc_in >> (8 * count);
+      end
     end
   end
+
+  assign crc_out = merged ^ carry;
 
 endmodule
