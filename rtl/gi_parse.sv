@@ -1,7 +1,8 @@
 // Ingress classifier of one port. Frames from the MAC are realigned to lane 0, walked, checked
 // and stamped at one beat per cycle, then queued toward the fabric with their record on the
-// last beat. The pipeline is align, R (walk and FCS), W (PTP fields) and X (class, record,
-// event and tracker request), and the stamp is computed beside it in step with the first beat.
+// last beat. The pipeline is align, R (walk and FCS remainder), W (PTP fields and FCS register)
+// and X (class, record, event and tracker request), and the stamp is computed beside it in step
+// with the first beat.
 
 module gi_parse
   import gi_pkg::*;
@@ -91,10 +92,9 @@ module gi_parse
     .out_error (r_error)
   );
 
-  // Header walk and FCS, stage R
+  // Header walk and FCS remainder, stage R
   gi_hdr_info_t info;
-  logic [CrcW-1:0] crc_q;
-  logic [CrcW-1:0] crc_next;
+  logic [CrcW-1:0] r_remainder;
   logic [ByteCountW-1:0] r_bytes;
 
   gi_hdr_walk #(
@@ -114,33 +114,25 @@ module gi_parse
     end
   end
 
-  gi_crc32_step u_crc (
-    .crc_in (r_first ? CrcInit : crc_q),
-    .data   (r_beat.data),
-    .bytes  (r_bytes),
-    .crc_out(crc_next)
+  gi_crc32_data u_crc_data (
+    .data     (r_beat.data),
+    .bytes    (r_bytes),
+    .remainder(r_remainder)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      crc_q <= CrcInit;
-    end else if (r_valid) begin
-      crc_q <= crc_next;
-    end
-  end
 
   // Stage W
   logic w_valid;
   beat_t w_beat;
   logic w_first;
   logic w_error;
+  logic [CrcW-1:0] w_remainder;
+  logic [ByteCountW-1:0] w_bytes;
   logic [IndexW-1:0] index_q;
   logic [IndexW-1:0] w_index;
   logic [LengthW-1:0] length_q;
   logic [LengthW-1:0] length_next;
   logic error_q;
   logic error_next;
-  logic [ByteCountW-1:0] w_bytes;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,11 +150,33 @@ module gi_parse
     end
   end
 
-  always_comb begin
-    w_bytes = '0;
-    for (int lane = 0; lane < KeepW; lane++) begin
-      w_bytes = w_bytes + ByteCountW'(w_beat.keep[lane]);
+  always_ff @(posedge clk) begin
+    if (r_valid) begin
+      w_remainder <= r_remainder;
+      w_bytes     <= r_bytes;
     end
+  end
+
+  // The FCS check in stage X takes the fold output, which already covers the frame through w_beat
+  logic [CrcW-1:0] crc_q;
+  logic [CrcW-1:0] crc_next;
+
+  gi_crc32_fold u_crc_fold (
+    .crc_in   (w_first ? CrcInit : crc_q),
+    .bytes    (w_bytes),
+    .remainder(w_remainder),
+    .crc_out  (crc_next)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_q <= CrcInit;
+    end else if (w_valid) begin
+      crc_q <= crc_next;
+    end
+  end
+
+  always_comb begin
     w_index = w_first ? '0 : index_q;
     error_next = (w_first ? 1'b0 : error_q) || w_error;
     if (w_first) begin
@@ -266,7 +280,7 @@ module gi_parse
         x_done <= info.done;
         x_walk_truncated <= info.truncated;
         x_ip_error <= info.ip_error;
-        x_fcs_ok <= (crc_q == CrcResidue);
+        x_fcs_ok <= (crc_next == CrcResidue);
         x_mac_error <= error_next;
         x_header_short <= length_next < LengthW'(info.ptp_offset) + PtpHeaderBytes + FcsBytes;
         x_length_over <= {1'b0, length_next} < length_end;
