@@ -1,8 +1,8 @@
 // Egress rewriter with a fixed latency of PatchLatency cycles. Stage 2 writes the correction
-// into the correctionField lanes and clears the UDP checksum, stage 3 runs a CRC over the
-// difference between output and input bytes, and stage 4 folds it into the FCS lanes, so a
-// frame that arrived with a bad FCS still leaves with a bad one. Correction results wait for
-// their frame in a small in-order queue.
+// into the correctionField lanes and clears the UDP checksum, stage 3 takes the CRC remainder of
+// the difference between output and input bytes, and stage 4 folds it into the running CRC and
+// adds that to the FCS lanes, so a frame that arrived with a bad FCS still leaves with a bad one.
+// Correction results wait for their frame in a small in-order queue.
 
 module gi_patch
   import gi_pkg::*;
@@ -33,6 +33,7 @@ module gi_patch
   localparam int unsigned OweW = 2;
 
   typedef logic [KeepW-1:0][7:0] lanes_t;
+  typedef logic [2**FcsLaneW-1:0][7:0] crc_bytes_t;
 
 
   // Stage 1, input register
@@ -217,7 +218,7 @@ module gi_patch
     end
   end
 
-  // Stage 3, CRC of the difference
+  // Stage 3, CRC remainder of the difference
   logic s3_valid;
   logic s3_first;
   beat_t s3_beat;
@@ -226,7 +227,6 @@ module gi_patch
   logic s3_poison;
   logic [KeepW-1:0] s3_fcs_mask;
   logic [FcsLaneW-1:0] s3_fcs_lane;
-  logic [CrcW-1:0] crc_run;
   logic [CrcW-1:0] s3_crc;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -253,59 +253,75 @@ module gi_patch
     end
   end
 
-  // The difference CRC starts from zero, because the initial value cancels between the two
-  // frames. Its final register is what must be added to the FCS.
-  gi_crc32_step u_crc (
-    .crc_in (s3_first ? '0 : crc_run),
-    .data   (s3_diff),
-    .bytes  (s3_plain_bytes),
-    .crc_out(s3_crc)
+  gi_crc32_data u_crc_data (
+    .data     (s3_diff),
+    .bytes    (s3_plain_bytes),
+    .remainder(s3_crc)
   );
 
-  always_ff @(posedge clk) begin
-    if (s3_valid) begin
-      crc_run <= s3_crc;
-    end
-  end
-
-  // Stage 4, FCS update
+  // Stage 4, running CRC and FCS update
   logic s4_valid;
+  logic s4_first;
   beat_t s4_beat;
   logic [CrcW-1:0] s4_crc;
+  logic [ByteCountW-1:0] s4_plain_bytes;
   logic s4_poison;
   logic [KeepW-1:0] s4_fcs_mask;
   logic [FcsLaneW-1:0] s4_fcs_lane;
+  logic [CrcW-1:0] crc_run;
+  logic [CrcW-1:0] crc_next;
+  crc_bytes_t crc_next_bytes;
   lanes_t s4_in_lanes;
   lanes_t s4_out_lanes;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s4_valid <= 1'b0;
+      s4_first <= 1'b0;
     end else begin
       s4_valid <= s3_valid;
+      if (s3_valid) begin
+        s4_first <= s3_first;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (s3_valid) begin
-      s4_beat     <= s3_beat;
-      s4_crc      <= s3_crc;
-      s4_poison   <= s3_poison;
-      s4_fcs_mask <= s3_fcs_mask;
-      s4_fcs_lane <= s3_fcs_lane;
+      s4_beat        <= s3_beat;
+      s4_crc         <= s3_crc;
+      s4_plain_bytes <= s3_plain_bytes;
+      s4_poison      <= s3_poison;
+      s4_fcs_mask    <= s3_fcs_mask;
+      s4_fcs_lane    <= s3_fcs_lane;
+    end
+  end
+
+  // The difference CRC starts from zero, because the initial value cancels between the two
+  // frames. Its value after the last plain byte is what must be added to the FCS.
+  gi_crc32_fold u_crc_fold (
+    .crc_in   (s4_first ? '0 : crc_run),
+    .bytes    (s4_plain_bytes),
+    .remainder(s4_crc),
+    .crc_out  (crc_next)
+  );
+
+  always_ff @(posedge clk) begin
+    if (s4_valid) begin
+      crc_run <= crc_next;
     end
   end
 
   assign s4_in_lanes = lanes_t'(s4_beat.data);
+  assign crc_next_bytes = crc_next;
 
+  // FCS byte 0 sits at fcs_lane modulo 4, so the low lane bits pick the CRC byte
   always_comb begin
     for (int lane = 0; lane < KeepW; lane++) begin
       logic [FcsLaneW-1:0] index;
-      logic [7:0] crc_byte;
-      index    = FcsLaneW'(lane) - s4_fcs_lane;
-      crc_byte = s4_crc[8*index+:8];
+      index = FcsLaneW'(lane) - s4_fcs_lane;
       if (s4_fcs_mask[lane]) begin
-        s4_out_lanes[lane] = s4_in_lanes[lane] ^ crc_byte ^ {8{s4_poison}};
+        s4_out_lanes[lane] = s4_in_lanes[lane] ^ crc_next_bytes[index] ^ {8{s4_poison}};
       end else begin
         s4_out_lanes[lane] = s4_in_lanes[lane];
       end
