@@ -56,7 +56,7 @@ module gi_egress_check
   output ctl_t                 ctl
 );
 
-  localparam int unsigned LineStages = TxReadyLatency - PatchLatency - 1;
+  localparam int unsigned LineStages = TxReadyLatency - PatchLatency - GrantCycles - 1;
   localparam int unsigned Tags = 2 ** TagW;
   localparam int unsigned LaneW = $clog2(KeepW);
   localparam int unsigned OffsetW = 8;
@@ -434,7 +434,7 @@ module gi_egress_check
   assert property (@(posedge clk) disable iff (!rst_n) ctl_valid == dl_valid);
 
   a_line_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) launch |-> ##(TxReadyLatency-PatchLatency) dl_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) launch |-> ##(LineStages+1) dl_valid);
 
   // Records stay unique while their frames are in the delay line
   function automatic int frames_in_line();

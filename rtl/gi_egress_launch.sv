@@ -1,8 +1,8 @@
 // Accept path and launch of one egress port. Beats of one frame at a time come from the fabric
 // or from the generator into a hold register with a look-ahead queue behind it, and both ready
-// outputs are flops, so they never follow the MAC grant of the same cycle. The beat in the hold
-// register launches into a granted slot once the wire accounting frees its start of frame, and
-// a frame that asks for a correction sends one request to the correction pipeline as it starts.
+// outputs are flops. The MAC grant and slot offset are registered, and the beat in the hold
+// register launches in the cycle after its grant once the wire accounting frees its start of
+// frame. A frame that asks for a correction sends one request to the correction pipeline.
 
 module gi_egress_launch
   import gi_pkg::*;
@@ -75,8 +75,14 @@ module gi_egress_launch
   localparam int unsigned StampCarryW = 2;
   localparam int unsigned StampLowW = StampHalfW + StampCarryW;
   localparam int unsigned StampCarries = 3;
+  localparam int unsigned BaseLowW = StampHalfW / 2;
+  localparam int unsigned BaseHighW = StampLowW - BaseLowW;
   localparam logic [WireTimeW-1:0] CycleTime = WireCycleTime;
   localparam logic signed [WireTimeW-1:0] WireFloor = -(2 ** (WireTimeW - 2));
+  localparam int unsigned WireLowW = 20;
+  localparam int unsigned WireHighW = WireTimeW - WireLowW;
+  localparam int unsigned WireSumW = WireLowW + 2;
+  localparam logic signed [WireHighW-1:0] WireFloorHigh = WireHighW'(WireFloor >>> WireLowW);
   localparam int unsigned WireNetEntries = KeepW + WireGapBytes + 1;
 
   // Wire time of a number of bytes less one cycle
@@ -145,6 +151,7 @@ module gi_egress_launch
   logic dropping;
   logic consume;
   logic hold_free;
+  logic hold_release;
   logic hold_load;
   logic store_direct;
   logic ahead_push;
@@ -155,7 +162,7 @@ module gi_egress_launch
   logic [CountW-1:0] ahead_count;
 
   assign consume      = dropping && hold_valid;
-  assign hold_free    = !hold_valid || launch || discard || drop || consume;
+  assign hold_free    = start || hold_release;
   assign store_direct = take && ahead_empty && hold_free;
   assign ahead_push   = take && !store_direct;
   assign ahead_pop    = hold_free && !ahead_empty;
@@ -183,88 +190,64 @@ module gi_egress_launch
   assign next_valid = !ahead_empty || take;
   assign next_beat  = ahead_empty ? take_beat : ahead_head;
 
-  // Ready for the next cycle, from the state this cycle leaves behind. Inside a frame a beat
-  // needs a free queue entry whatever the hold register does, and a first beat needs the hold
-  // register and the queue empty, so it goes straight into the hold register. At a frame
-  // boundary ready goes only to a source that already waits, and a waiting generated frame
-  // goes first.
-  logic hold_valid_next;
-  logic [CountW-1:0] count_next;
-  logic open_next;
-  logic gen_next;
-  logic room_next;
-  logic empty_next;
-  logic gen_waiting;
-  logic fab_waiting;
-
-  assign hold_valid_next = hold_load || (hold_valid && !hold_free);
-  assign count_next      = ahead_count + CountW'(ahead_push) - CountW'(ahead_pop);
-  assign open_next       = take ? !take_beat.last : frame_open;
-  assign gen_next        = (take && take_first) ? take_gen : frame_gen;
-  assign room_next       = (32'(count_next) < AheadDepth);
-  assign empty_next      = !hold_valid_next && (count_next == '0);
-  assign gen_waiting     = gen_valid && !gen_take;
-  assign fab_waiting     = fab_valid && !fab_take;
+  // MAC grant and slot offset, registered at the port
+  logic grant_q;
+  logic [SubnsW-1:0] slot_subns_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fab_ready <= 1'b0;
-      gen_ready <= 1'b0;
-    end else if (open_next) begin
-      fab_ready <= room_next && !gen_next;
-      gen_ready <= room_next && gen_next;
+      grant_q <= 1'b0;
     end else begin
-      fab_ready <= empty_next && fab_waiting && !gen_waiting;
-      gen_ready <= empty_next && gen_waiting;
+      grant_q <= mac_ready;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      synced     <= 1'b0;
-      frame_open <= 1'b0;
-      frame_gen  <= 1'b0;
-      frame_tag  <= '0;
-    end else begin
-      if (fab_take && fab_meta_valid) begin
-        synced <= 1'b1;
-      end
-      if (take) begin
-        frame_open <= !take_beat.last;
-        frame_gen  <= gen_next;
-        frame_tag  <= take_tag;
-      end
-    end
+  always_ff @(posedge clk) begin
+    slot_subns_q <= mac_slot_subns;
   end
 
-  // Launch decision
+  // Launch decision. A frame that may leave is a candidate in its grant cycle, where the link,
+  // the spacing and the beat behind it are judged, and starts in the next cycle if the wire is
+  // free by then. A discard or drop waits for no grant, and a start of the same cycle goes first.
   logic [WireTimeW-1:0] slot_time;
-  logic signed [WireTimeW-1:0] wire_busy;
   logic [SpacingW-1:0] spacing;
   logic wire_free;
   logic spacing_free;
   logic next_known;
+  logic next_queued;
+  logic send_on;
+  logic candidate;
+  logic candidate_q;
   logic leave;
 
-  // A beat waits while the beat behind it is missing, because that beat may hold the start of
-  // the FCS. Only a source gap does this, and its empty slot then comes one beat early.
+  // A beat waits for the beat behind it, which may hold the start of the FCS. A beat being sent
+  // looks only in the queue, which keeps the fabric inputs off the launch.
   assign next_known   = hold_beat.last || next_valid;
+  assign next_queued  = hold_beat.last || !ahead_empty;
   assign hold_first   = hold_valid && !sending && !dropping;
-  assign slot_time    = WireTimeW'({mac_slot_subns, SubnsShift'(0)});
-  assign wire_free    = $signed(slot_time) >= wire_busy;
+  assign slot_time    = WireTimeW'({slot_subns_q, SubnsShift'(0)});
   assign spacing_free = !request_pending || (spacing == '0);
-  assign leave        = hold_first && leave_allowed;
+  assign candidate    = hold_first && leave_allowed && link_up && !leave_drop && spacing_free && next_known && !start;
+  assign start        = candidate_q && grant_q && wire_free;
+  assign leave        = hold_first && leave_allowed && !start;
   assign discard      = leave && !link_up;
   assign drop         = leave && link_up && leave_drop;
-  assign start        = leave && link_up && !leave_drop && mac_ready && wire_free && spacing_free && next_known;
-  assign launch       = start || (sending && hold_valid && mac_ready && next_known);
+  assign send_on      = sending && hold_valid && grant_q && next_queued;
+  assign launch       = start || send_on;
+
+  // Every way out of the hold register but a start. The start is added last, because it waits
+  // for the wire decision.
+  assign hold_release = !hold_valid || send_on || consume || (hold_first && leave_allowed && (!link_up || leave_drop));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hold_valid <= 1'b0;
-      sending    <= 1'b0;
-      dropping   <= 1'b0;
+      candidate_q <= 1'b0;
+      hold_valid  <= 1'b0;
+      sending     <= 1'b0;
+      dropping    <= 1'b0;
     end else begin
+      candidate_q <= candidate;
+
       if (hold_load) begin
         hold_valid <= 1'b1;
       end else if (hold_free) begin
@@ -282,115 +265,7 @@ module gi_egress_launch
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (hold_load) begin
-      hold_beat     <= next_beat;
-      hold_bytes    <= keep_bytes(next_beat.keep);
-      hold_wire_net <= beat_wire_net(keep_bytes(next_beat.keep), next_beat.last);
-    end
-  end
-
-  // Wire accounting, in 2^-16 ns from the start of the slot granted now. Inside a frame the
-  // count may go negative, because the MAC paces the frame's bytes from its start of frame and
-  // a grant gap must not push the next start back. The three outcomes are formed side by side,
-  // so the grant inputs only select among them.
-  logic signed [WireTimeW-1:0] wire_on_start;
-  logic signed [WireTimeW-1:0] wire_on_launch;
-  logic signed [WireTimeW-1:0] wire_on_idle;
-  logic signed [WireTimeW-1:0] wire_next;
-
-  assign wire_on_start  = wire_limit($signed(slot_time) + hold_wire_net, !hold_beat.last);
-  assign wire_on_launch = wire_limit(wire_busy + hold_wire_net, !hold_beat.last);
-  assign wire_on_idle   = wire_limit(wire_busy - $signed(CycleTime), sending);
-
-  always_comb begin
-    if (start) begin
-      wire_next = wire_on_start;
-    end else if (launch) begin
-      wire_next = wire_on_launch;
-    end else begin
-      wire_next = wire_on_idle;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wire_busy <= '0;
-    end else begin
-      wire_busy <= wire_next;
-    end
-  end
-
-  // Egress stamp. It is added in two halves, and the upper half of the lead time is prepared
-  // for every carry the lower half can give, which keeps the grant inputs off a 64-bit carry
-  // chain.
-  logic [StampLowW-1:0] stamp_low;
-  logic [StampCarries-1:0][StampHalfW-1:0] stamp_high;
-  logic [StampHalfW-1:0] stamp_upper;
-
-  assign stamp_low = StampLowW'(frt_lead[StampHalfW-1:0]) + StampLowW'(slot_time) + StampLowW'(tx_latency);
-
-  for (genvar carry = 0; carry < StampCarries; carry++) begin : g_stamp_high
-    assign stamp_high[carry] = frt_lead[FrtW-1:StampHalfW] + StampHalfW'(carry);
-  end
-
-  // Three addends below 2^32 carry at most 2
-  always_comb begin
-    case (stamp_low[StampHalfW+:StampCarryW])
-      2'd0: stamp_upper = stamp_high[0];
-      2'd1: stamp_upper = stamp_high[1];
-      default: stamp_upper = stamp_high[2];
-    endcase
-  end
-
-  assign egress_stamp = {stamp_upper, stamp_low[StampHalfW-1:0]};
-
-  // Correction request
-  logic request;
-  logic [WaitW-1:0] request_wait;
-  rtc_req_t request_word;
-
-  assign request = start && request_pending;
-
-  always_comb begin
-    request_word          = request_fields;
-    request_word.eg_stamp = egress_stamp;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rtc_req_valid <= 1'b0;
-      spacing       <= '0;
-      request_wait  <= '0;
-    end else begin
-      if (request) begin
-        rtc_req_valid <= 1'b1;
-      end else if (rtc_grant) begin
-        rtc_req_valid <= 1'b0;
-      end
-
-      if (request) begin
-        spacing <= SpacingW'(RtcRequestSpacing - 1);
-      end else if (spacing != '0) begin
-        spacing <= spacing - 1'b1;
-      end
-
-      if (rtc_req_valid && !rtc_grant) begin
-        request_wait <= request_wait + 1'b1;
-      end else begin
-        request_wait <= '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (request) begin
-      rtc_req <= request_word;
-    end
-  end
-
-  // Lanes of the FCS in a launched beat. A last beat of fewer than four bytes leaves the
-  // start of the FCS in the beat before it.
+  // FCS lanes of a launched beat, where a last beat under four bytes puts some in the beat before
   logic next_short;
   logic [ByteCountW-1:0] next_bytes;
 
@@ -409,6 +284,131 @@ module gi_egress_launch
     end
   end
 
+  // Wire accounting, in 2^-16 ns from the start of the slot decided now. Inside a frame the
+  // count may go negative, because the MAC paces the frame's bytes from its start of frame and
+  // a grant gap must not push the next start back. A negative count frees the wire as zero
+  // does, so between frames it runs down to the floor, where it stays.
+  //
+  // The count is kept in two pieces, so that no add in the loop is wider than the low piece.
+  // The low piece takes the beat or the cycle, and its carry reaches the high piece one cycle
+  // later. The count is thus the high piece plus the pending carry, above the low piece.
+  logic [WireLowW-1:0] wire_low;
+  logic signed [1:0] wire_carry;
+  logic signed [WireHighW-1:0] wire_high;
+  logic signed [WireTimeW-1:0] wire_on_start;
+  logic signed [WireSumW-1:0] wire_on_launch;
+  logic signed [WireSumW-1:0] wire_on_idle;
+
+  assign wire_on_start  = wire_limit($signed(slot_time) + hold_wire_net, !hold_beat.last);
+  assign wire_on_launch = $signed({2'b00, wire_low}) + WireSumW'(hold_wire_net);
+  assign wire_on_idle   = $signed({2'b00, wire_low}) - $signed(WireSumW'(CycleTime));
+
+  logic [WireLowW-1:0] low_next;
+  logic signed [1:0] carry_next;
+  logic signed [WireHighW-1:0] high_next;
+
+  always_comb begin
+    if (start) begin
+      {high_next, low_next} = wire_on_start;
+      carry_next = '0;
+    end else begin
+      {carry_next, low_next} = launch ? wire_on_launch : wire_on_idle;
+      high_next = (wire_high < WireFloorHigh) ? WireFloorHigh : wire_high + WireHighW'(wire_carry);
+    end
+  end
+
+  // The decision takes three flags, formed a cycle ahead: the count is below zero, the count
+  // is below 2^20, and the low piece is a whole number of offset steps. The first two read the
+  // high piece for each carry the low piece may give, so the carry only selects between them.
+  logic below_next;
+  logic within_next;
+  logic wire_below;
+  logic wire_within;
+  logic wire_even;
+
+  always_comb begin
+    case (carry_next)
+      2'b11: begin
+        below_next  = (high_next <= 0);
+        within_next = (high_next == 1);
+      end
+      2'b01: begin
+        below_next  = (high_next < -1);
+        within_next = (high_next == -1);
+      end
+      default: begin
+        below_next  = (high_next < 0);
+        within_next = (high_next == 0);
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wire_low    <= '0;
+      wire_carry  <= '0;
+      wire_high   <= '0;
+      wire_below  <= 1'b0;
+      wire_within <= 1'b1;
+      wire_even   <= 1'b1;
+    end else begin
+      wire_low    <= low_next;
+      wire_carry  <= carry_next;
+      wire_high   <= high_next;
+      wire_below  <= below_next;
+      wire_within <= within_next;
+      wire_even   <= (low_next[SubnsShift-1:0] == '0);
+    end
+  end
+
+  // The offset reaches a count below 2^20 at or past its whole steps, at them if none is left over
+  logic [WireLowW-SubnsShift-1:0] slot_steps;
+  logic [WireLowW-SubnsShift-1:0] low_steps;
+
+  assign slot_steps = (WireLowW - SubnsShift)'(slot_subns_q);
+  assign low_steps  = wire_low[WireLowW-1:SubnsShift];
+  assign wire_free  = wire_below || (wire_within && slot_steps >= low_steps && (wire_even || slot_steps != low_steps));
+
+  // Egress stamp of the slot granted in the cycle before. Lead time and port latency are added as
+  // the grant is registered, and then the offset, each in two halves with the upper half formed
+  // for every carry the lower half can give.
+  logic [BaseLowW:0] base_low;
+  logic [1:0][BaseHighW-1:0] base_high;
+  logic [StampLowW-1:0] stamp_base;
+  logic [StampHalfW-1:0] lead_high;
+  logic [StampLowW-1:0] stamp_low;
+  logic [StampCarries-1:0][StampHalfW-1:0] stamp_high;
+  logic [StampHalfW-1:0] stamp_upper;
+
+  assign base_low = (BaseLowW + 1)'(frt_lead[BaseLowW-1:0]) + (BaseLowW + 1)'(tx_latency[BaseLowW-1:0]);
+
+  for (genvar carry = 0; carry < 2; carry++) begin : g_base_high
+    assign base_high[carry] = BaseHighW'(frt_lead[StampHalfW-1:BaseLowW]) + BaseHighW'(tx_latency[CalW-1:BaseLowW])
+                             + BaseHighW'(carry);
+  end
+
+  always_ff @(posedge clk) begin
+    stamp_base <= {base_high[base_low[BaseLowW]], base_low[BaseLowW-1:0]};
+    lead_high  <= frt_lead[FrtW-1:StampHalfW];
+  end
+
+  assign stamp_low = stamp_base + StampLowW'(slot_time);
+
+  for (genvar carry = 0; carry < StampCarries; carry++) begin : g_stamp_high
+    assign stamp_high[carry] = lead_high + StampHalfW'(carry);
+  end
+
+  // Three addends below 2^32 carry at most 2
+  always_comb begin
+    case (stamp_low[StampHalfW+:StampCarryW])
+      2'd0: stamp_upper = stamp_high[0];
+      2'd1: stamp_upper = stamp_high[1];
+      default: stamp_upper = stamp_high[2];
+    endcase
+  end
+
+  assign egress_stamp = {stamp_upper, stamp_low[StampHalfW-1:0]};
+
   // Underrun. A frame with gaps counts once, at its start or at its first gap after it, so a
   // frame that does not leave never counts.
   logic frame_gap;
@@ -424,6 +424,128 @@ module gi_egress_launch
   end
 
   assign underrun = (start && (frame_gap || source_gap)) || (source_gap && sending && !frame_gap);
+
+  // Beat in the hold register
+  always_ff @(posedge clk) begin
+    if (hold_load) begin
+      hold_beat     <= next_beat;
+      hold_bytes    <= keep_bytes(next_beat.keep);
+      hold_wire_net <= beat_wire_net(keep_bytes(next_beat.keep), next_beat.last);
+    end
+  end
+
+  // Ready for the next cycle, from the state this cycle leaves behind. Inside a frame a beat
+  // needs a free queue entry whatever the hold register does, and a first beat needs the hold
+  // register and the queue empty, so it goes straight into the hold register. At a frame
+  // boundary ready goes only to a source that already waits, and a waiting generated frame
+  // goes first.
+  //
+  // A last beat being sent whose slot is granted now leaves in the next cycle, so its hold
+  // register counts as free for a first beat taken then. This is the one use of the grant
+  // before its register, and it keeps the frames as close as they were before the grant was
+  // registered.
+  logic hold_valid_next;
+  logic hold_last_next;
+  logic sending_next;
+  logic leaving_next;
+  logic [CountW-1:0] count_next;
+  logic open_next;
+  logic gen_next;
+  logic room_next;
+  logic empty_next;
+  logic gen_waiting;
+  logic fab_waiting;
+
+  assign hold_valid_next = hold_load || (hold_valid && !hold_free);
+  assign hold_last_next  = hold_load ? next_beat.last : hold_beat.last;
+  assign sending_next    = launch ? !hold_beat.last : sending;
+  assign leaving_next    = hold_valid_next && hold_last_next && sending_next && mac_ready;
+  assign count_next      = ahead_count + CountW'(ahead_push) - CountW'(ahead_pop);
+  assign open_next       = take ? !take_beat.last : frame_open;
+  assign gen_next        = (take && take_first) ? take_gen : frame_gen;
+  assign room_next       = (32'(count_next) < AheadDepth);
+  assign empty_next      = (!hold_valid_next || leaving_next) && (count_next == '0);
+  assign gen_waiting     = gen_valid && !gen_take;
+  assign fab_waiting     = fab_valid && !fab_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fab_ready <= 1'b0;
+      gen_ready <= 1'b0;
+    end else if (open_next) begin
+      fab_ready <= room_next && !gen_next;
+      gen_ready <= room_next && gen_next;
+    end else begin
+      fab_ready <= empty_next && fab_waiting && !gen_waiting;
+      gen_ready <= empty_next && gen_waiting;
+    end
+  end
+
+  // Frame being taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      synced     <= 1'b0;
+      frame_open <= 1'b0;
+      frame_gen  <= 1'b0;
+      frame_tag  <= '0;
+    end else begin
+      if (fab_take && fab_meta_valid) begin
+        synced <= 1'b1;
+      end
+      if (take) begin
+        frame_open <= !take_beat.last;
+        frame_gen  <= gen_next;
+        frame_tag  <= take_tag;
+      end
+    end
+  end
+
+  // Correction request. It is offered in the cycle of the start, one cycle after the grant, as
+  // the ready latency counts it, and a register holds it until the pipeline takes it. The
+  // spacing counts from the grant.
+  logic request;
+  logic request_held;
+  logic [WaitW-1:0] request_wait;
+  rtc_req_t request_word;
+  rtc_req_t held_word;
+
+  assign request = start && request_pending;
+
+  always_comb begin
+    request_word          = request_fields;
+    request_word.eg_stamp = egress_stamp;
+  end
+
+  assign rtc_req_valid = request || request_held;
+  assign rtc_req       = request_held ? held_word : request_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_held <= 1'b0;
+      spacing      <= '0;
+      request_wait <= '0;
+    end else begin
+      request_held <= rtc_req_valid && !rtc_grant;
+
+      if (request) begin
+        spacing <= SpacingW'(RtcRequestSpacing - 1 - GrantCycles);
+      end else if (spacing != '0) begin
+        spacing <= spacing - 1'b1;
+      end
+
+      if (rtc_req_valid && !rtc_grant) begin
+        request_wait <= request_wait + 1'b1;
+      end else begin
+        request_wait <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request) begin
+      held_word <= request_word;
+    end
+  end
 
   logic unused_bits;
   assign unused_bits = ^{hold_bytes[ByteCountW-1:FcsLaneW], ahead_full};
@@ -476,7 +598,10 @@ module gi_egress_launch
 
   // The hold register and the queue carry one frame, the one the walk describes
   a_first_beat_direct :
-  assert property (@(posedge clk) disable iff (!rst_n) take && take_first |-> store_direct && !hold_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) take && take_first |-> store_direct && (!hold_valid || launch));
+
+  a_last_beat_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n) leaving_next |=> launch);
 
   a_ahead_not_first :
   assert property (@(posedge clk) disable iff (!rst_n) ahead_push |-> frame_open);
@@ -487,9 +612,27 @@ module gi_egress_launch
   a_leave_once :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({start, discard, drop}));
 
-  a_wire_range :
+  // The two pieces decide as one plain count would, which never stops at zero or the floor
+  longint wire_plain;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wire_plain <= '0;
+    end else if (start) begin
+      wire_plain <= longint'(slot_time) + longint'(hold_wire_net);
+    end else if (launch) begin
+      wire_plain <= wire_plain + longint'(hold_wire_net);
+    end else begin
+      wire_plain <= wire_plain - longint'(CycleTime);
+    end
+  end
+
+  a_wire_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   !sending |-> (wire_busy >= 0) && (wire_busy < 2 ** (WireTimeW - 2)));
+                   candidate_q && grant_q |-> wire_free == (longint'(slot_time) >= wire_plain));
+
+  a_wire_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) wire_high >= WireFloorHigh - 1);
 
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n) rtc_req_valid && !rtc_grant |=> rtc_req_valid);
@@ -501,14 +644,23 @@ module gi_egress_launch
   assert property (@(posedge clk) disable iff (!rst_n) rtc_grant |-> rtc_req_valid);
 
   a_request_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) request |-> !rtc_req_valid || rtc_grant);
+  assert property (@(posedge clk) disable iff (!rst_n) request |-> !request_held);
 
   a_request_wait :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(request_wait) <= ArbWaitMax);
 
+  // Lead time and port latency of the grant cycle
+  logic [FrtW-1:0] lead_granted;
+  logic [CalW-1:0] latency_granted;
+
+  always_ff @(posedge clk) begin
+    lead_granted    <= frt_lead;
+    latency_granted <= tx_latency;
+  end
+
   a_egress_stamp :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   start |-> egress_stamp == frt_lead + FrtW'(slot_time) + FrtW'(tx_latency));
+                   start |-> egress_stamp == lead_granted + FrtW'(slot_time) + FrtW'(latency_granted));
 
   // Wire rule on exact times, scaled by 17 * 25 * 2^16 so that a cycle (40/17 ns), a sub-cycle
   // step (2^-8 ns) and a byte (0.32 ns) are whole numbers. It is independent of the rounded
@@ -523,7 +675,8 @@ module gi_egress_launch
   longint unsigned wire_free_time;
   longint unsigned slot_cross_time;
 
-  assign slot_cross_time = grant_time + longint'(mac_slot_subns) * ScaledSubns;
+  // The slot decided now was granted in the cycle before
+  assign slot_cross_time = grant_time - ScaledCycle + longint'(slot_subns_q) * ScaledSubns;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

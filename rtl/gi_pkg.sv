@@ -77,9 +77,11 @@ package gi_pkg;
   localparam int unsigned PatchCfStage = 2;
   localparam int unsigned EarliestCfBeat = 2;
   localparam int unsigned ArbWaitMax = NumPorts - 1;
-  localparam int unsigned StampCycles = 1;
+  // The MAC grant is registered at the port, and a correction request leaves with its start of
+  // frame in the cycle after the grant
+  localparam int unsigned GrantCycles = 1;
   localparam int unsigned ReturnCycles = 1;
-  localparam int unsigned TxReadyLatency = StampCycles + ArbWaitMax + RtcLatency + ReturnCycles
+  localparam int unsigned TxReadyLatency = GrantCycles + ArbWaitMax + RtcLatency + ReturnCycles
                                          + (PatchLatency - EarliestCfBeat - PatchCfStage);
   localparam int unsigned RtcRequestSpacing = NumPorts;
 
