@@ -65,14 +65,28 @@ elab:
 synth:
 	@$(synth_run)
 
-# Formal proof of the tracker, and reachability of its corner cases
+# Formal proofs of the units at reduced size, reachability of their cover points, and the
+# equivalence proofs of surviving mutants. Every proof runs, and any that fails or stays
+# undecided fails the target.
 
 .PHONY: formal
 
+FORMAL_PROOFS := gi_trk gi_rtc gi_parse_queue gi_phc gi_egress gi_patch
+
 formal:
 	@mkdir -p $(BUILD_DIR)/formal
-	cd formal && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD_DIR))/formal/gi_trk gi_trk.sby
-	$(PYTHON) formal/mutants/prove.py --work $(abspath $(BUILD_DIR))/formal/mutants
+	@status=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  start=$$(date +%s); \
+	  (cd formal && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD_DIR))/formal/$$proof $$proof.sby) \
+	    > $(BUILD_DIR)/formal/$$proof.log 2>&1; \
+	  result=$$?; \
+	  grep -E '\] DONE|failed assertion|unreached cover' $(BUILD_DIR)/formal/$$proof.log | sed 's/^SBY [0-9:]* //'; \
+	  echo "formal $$proof: $$([ $$result -eq 0 ] && echo passed || echo FAILED) in $$(( $$(date +%s) - start )) s"; \
+	  [ $$result -eq 0 ] || status=1; \
+	done; \
+	$(PYTHON) formal/mutants/prove.py --work $(abspath $(BUILD_DIR))/formal/mutants || status=1; \
+	exit $$status
 
 # Test suites, each module a run of its own on every simulator
 
