@@ -159,3 +159,73 @@ Two-step forwarding, peer delay and servo at the top level
    * - egress pause (``test_egress_pause``)
      - the MAC withholding slots while the fabric sends back to back, no beat lost or duplicated when
        ``fab_tx_tready`` falls
+
+Formal proofs
+-------------
+
+``make formal`` proves properties of six units with SymbiYosys, each at a size small enough to finish in CI. Every
+property sits in a checker module of the unit (``formal/*_props.sv``) in two forms: the clocked assertion of one
+expression that the proof takes, and concurrent SVA. The bind files (``formal/*_bind.sv``) put the concurrent form
+into every instance of the unit in the rtc and top-level suites, so both simulators check the same properties on
+the tests' traffic. The harnesses (``formal/*_formal.sv``) drive the unit's ports with free inputs under the
+protocol of its neighbours, and add the lemmas that an induction needs. Each proof also has cover points that show
+its environment reaches the cases the property is about.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Properties
+     - Size and environment
+     - Engine and depth
+   * - tracker (``gi_trk``)
+     - no entry lost, none used twice
+     - 4 entries, 2 ports, 2-bit hash
+     - k-induction, depth 3
+   * - correction pipeline (``gi_rtc``)
+     - every request granted within 7 cycles; every result exactly 8 cycles after its grant, at the port and with
+       the kind that was granted, so results return in grant order
+     - all 8 ports at full width; requests held until granted
+     - abc pdr, unbounded
+   * - ingress queue (``gi_parse_queue``)
+     - a frame's record leaves with its own last beat and carries its own tracker answer; the beats of a tracked
+       frame leave in order, none lost or repeated, ending on its own last beat; a frame that lost a beat raises
+       ``in_lost`` on its last beat, which advances ``rx_overflow``, and a cut frame leaves with an Overflow record;
+       no beat of a later frame leaves before the tracked frame
+     - 2 beats, 2 records, 2 answers; any frame can be the tracked one, and every frame carries a marker of its
+       own in its beats and record
+     - abc pdr, unbounded
+   * - hardware clock (``gi_phc``)
+     - published nanoseconds below 10^9; the published time of each cycle is that of the cycle before plus
+       ``IncNom``, the frequency word, the slew and the step in force ``RL + 1`` cycles earlier, with the seconds
+       carry of every rollover applied once; the step epoch; the slew count
+     - full size; any frequency word, slew and step, including a step and a slew in one cycle
+     - k-induction, depth 24
+   * - egress port (``gi_egress``)
+     - beats reach the rewriter only for granted slots; a started frame fills every granted slot up to its last
+       beat; beats leave in the order they came, none lost or repeated
+     - one port with fabric frames that ask for no correction, on a link that stays up, without generated frames
+     - abc bmc3, bounded at 26 cycles
+   * - rewriter (``gi_patch``)
+     - every beat leaves exactly 6 cycles after it came, with its last flag and byte enables; the beats of a frame
+       that asks for no change leave unchanged
+     - any control words and correction results
+     - k-induction, depth 8, for the latency and framing; bounded at 12 cycles for unchanged frames
+
+In the ingress queue proof the harness picks the tracked frame, numbers its beats and marks the frames behind it. The
+beats of the egress proof carry their own sequence number, last flag and byte enables in their data, so the order is
+checked on the whole stream. The rewriter's latency and framing are proved for every control word, and with the egress
+proof they carry the slot and order properties on to the MAC. The hardware clock's depth of 24 lies past the lead
+distance ``RL`` (19) and the lags of the counter's pieces, and two lemmas tie the slew state of the clock to that of
+the checker.
+
+Two proofs stay bounded. The egress proof runs ``abc bmc3`` to 26 cycles, because abc pdr had not finished after 25
+minutes and each cycle past 26 doubles the time of the bounded check. At 26 cycles the first beats have passed the
+13 cycles from grant to rewriter, so the bound covers the start of a frame, short frames back to back and grant gaps
+inside a frame, but not a full look-ahead queue of 16 beats, which would need about 45 cycles. The top-level tests
+check the same slot rules on every port (``a_tx_in_slot`` and ``a_tx_frame_whole`` in ``gi_top``, and the bound
+checker at the rewriter's input). The rewriter's unchanged frames are checked to 12 cycles, frames of up to 6 beats,
+because an induction would need lemmas on the CRC state of a frame already inside the pipeline.
+
+In simulation the ingress queue's checker keeps a scoreboard of the beats and records that must leave, in place of
+the marked frames of the proof, and the rewriter's checker compares the data of unchanged frames only.
