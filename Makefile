@@ -66,8 +66,8 @@ synth:
 	@$(synth_run)
 
 # Formal proofs of the units at reduced size, reachability of their cover points, and the
-# equivalence proofs of surviving mutants. Every proof runs, and any that fails or stays
-# undecided fails the target.
+# equivalence proofs of surviving mutants. The unit proofs run side by side, each on one core,
+# and any that fails or stays undecided fails the target.
 
 .PHONY: formal
 
@@ -75,14 +75,19 @@ FORMAL_PROOFS := gi_trk gi_rtc gi_parse_queue gi_phc gi_egress gi_patch
 
 formal:
 	@mkdir -p $(BUILD_DIR)/formal
-	@status=0; \
+	@rm -f $(BUILD_DIR)/formal/*.result
+	@for proof in $(FORMAL_PROOFS); do \
+	  ( start=$$(date +%s); \
+	    (cd formal && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD_DIR))/formal/$$proof $$proof.sby) \
+	      > $(BUILD_DIR)/formal/$$proof.log 2>&1; \
+	    echo "$$? $$(( $$(date +%s) - start ))" > $(BUILD_DIR)/formal/$$proof.result ) & \
+	done; \
+	wait; \
+	status=0; \
 	for proof in $(FORMAL_PROOFS); do \
-	  start=$$(date +%s); \
-	  (cd formal && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD_DIR))/formal/$$proof $$proof.sby) \
-	    > $(BUILD_DIR)/formal/$$proof.log 2>&1; \
-	  result=$$?; \
+	  read result seconds < $(BUILD_DIR)/formal/$$proof.result; \
 	  grep -E '\] DONE|failed assertion|unreached cover' $(BUILD_DIR)/formal/$$proof.log | sed 's/^SBY [0-9:]* //'; \
-	  echo "formal $$proof: $$([ $$result -eq 0 ] && echo passed || echo FAILED) in $$(( $$(date +%s) - start )) s"; \
+	  echo "formal $$proof: $$([ $$result -eq 0 ] && echo passed || echo FAILED) in $$seconds s"; \
 	  [ $$result -eq 0 ] || status=1; \
 	done; \
 	$(PYTHON) formal/mutants/prove.py --work $(abspath $(BUILD_DIR))/formal/mutants || status=1; \

@@ -200,7 +200,7 @@ its environment reaches the cases the property is about.
        ``IncNom``, the frequency word, the slew and the step in force ``RL + 1`` cycles earlier, with the seconds
        carry of every rollover applied once; the step epoch; the slew count
      - full size; any frequency word, slew and step, including a step and a slew in one cycle
-     - k-induction, depth 24
+     - k-induction, depth 22
    * - egress port (``gi_egress``)
      - beats reach the rewriter only for granted slots; a started frame fills every granted slot up to its last
        beat; beats leave in the order they came, none lost or repeated
@@ -215,7 +215,7 @@ its environment reaches the cases the property is about.
 In the ingress queue proof the harness picks the tracked frame, numbers its beats and marks the frames behind it. The
 beats of the egress proof carry their own sequence number, last flag and byte enables in their data, so the order is
 checked on the whole stream. The rewriter's latency and framing are proved for every control word, and with the egress
-proof they carry the slot and order properties on to the MAC. The hardware clock's depth of 24 lies past the lead
+proof they carry the slot and order properties on to the MAC. The hardware clock's depth of 22 lies past the lead
 distance ``RL`` (19) and the lags of the counter's pieces, and two lemmas tie the slew state of the clock to that of
 the checker.
 

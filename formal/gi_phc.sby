@@ -8,7 +8,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 24
+prove: depth 22
 cover: mode cover
 cover: depth 26
 
