@@ -9,7 +9,8 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
-from correction import Kind, Result, correct, to_signed
+import cover
+from correction import Kind, Result, correct, exact_total, residence, to_signed
 from structs import pack, unpack
 
 NUM_PORTS = 8
@@ -233,6 +234,8 @@ class RtcBench:
         self.dut.req_valid.value = valid
         self.dut.req.value = word
         self.valid = valid
+        if valid == (1 << NUM_PORTS) - 1:
+            cover.hit("rtc/all_ports")
         self.dirty = False
 
     def _read(self, signal, name):
@@ -321,10 +324,24 @@ class RtcBench:
         if wrong:
             self.mismatches += 1
             self._detail(f"cycle {self.cycle} port {port}: {request.describe()}: " + ", ".join(wrong))
+        else:
+            self._cover(request)
 
         if self.on_response is not None:
             seen_result = Result(to_signed(seen["value"], 64), bool(seen["poison"]), bool(seen["saturated"]))
             self.on_response(request, seen_result)
+
+    def _cover(self, request):
+        expected = request.expected
+        r = residence(request.in_stamp, request.eg_stamp)
+        if expected.poison:
+            cover.poison(request.in_stamp_valid, r, request.rr, request.kind == Kind.TURNAROUND)
+            return
+        if expected.saturated:
+            cover.hit("rtc/saturated_high" if expected.value > 0 else "rtc/saturated_low")
+        exact = exact_total(request.kind, r, request.rr, request.cf_in, request.link_delay)
+        if exact.denominator == 2:
+            cover.hit("rtc/tie_even" if (exact.numerator // 2) % 2 == 0 else "rtc/tie_odd")
 
     def _fault(self, text):
         self.protocol_faults += 1

@@ -16,6 +16,7 @@ from cocotb.triggers import ClockCycles, Event, FallingEdge, Lock, ReadOnly, Tim
 from cocotb.utils import get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
+import cover
 import engine
 import pdelay
 import regs
@@ -39,8 +40,12 @@ from engine import (
 from frames import FOLLOW_UP, PDELAY_RESP_FOLLOW_UP, FrameSpec, crc, fcs_of, fcs_ok, ptp_message, to_beats
 
 CLOCK_PS = 2352
+cover.watch()
 # handle_valid is judged by the two-step model, which knows the tracker state
 RECORD_FIELDS_PTP = tuple(n for n in engine.RECORD_FIELDS if n not in ("handle_valid", "handle_gen", "handle_index"))
+
+
+UNDERRUN_COUNTERS = {regs.counter(port, "tx_fabric_underrun") for port in range(NUM_PORTS)}
 
 
 def seed(default: int) -> int:
@@ -608,7 +613,16 @@ class Apb:
             await FallingEdge(dut.clk)
             dut.psel.value = 0
             dut.penable.value = 0
+        self.cover(address, write, result)
         return result
+
+    def cover(self, address, write, result):
+        if write or result[1]:
+            return
+        if address == regs.INT_STATUS:
+            cover.interrupts(result[0])
+        elif result[0] and address in UNDERRUN_COUNTERS:
+            cover.hit("egress/fabric_underrun")
 
     async def burst(self, transfers, limit=64):
         """Transfers (address, write, data, strb) back to back, each setup phase in the cycle after the last completed."""
@@ -623,6 +637,8 @@ class Apb:
             await FallingEdge(dut.clk)
             dut.psel.value = 0
             dut.penable.value = 0
+        for (address, write, _, _), result in zip(transfers, results):
+            self.cover(address, write, result)
         return results
 
     async def _wait_for(self, cycle):
@@ -782,6 +798,7 @@ class Scoreboard:
                 env.count(port, engine.ingress_counters(expected.cls, expected.stamp_missing))
                 self.forwarded += 1
                 self.checked[port][Cls(expected.cls).name] += 1
+                self.cover_ingress(port, data, expected)
                 self.ingress_checked(port, head, expected)
                 self.two_step_ingress(port, head, expected, record)
                 return record
@@ -789,6 +806,8 @@ class Scoreboard:
                 queue.popleft()
                 self.outcomes[port].append(("cut", len(data)))
                 self.overflow_cut[port] += 1
+                cover.ingress_class(Cls.OVERFLOW, port)
+                cover.hit("ingress/overflow_cut")
                 env.count(port, {"rx_overflow": 1})
                 self.ingress_cut(port)
                 if record.port != port:
@@ -798,6 +817,7 @@ class Scoreboard:
                 queue.popleft()
                 self.outcomes[port].append(("dropped", 0))
                 self.overflow_dropped[port] += 1
+                cover.hit("ingress/overflow_dropped")
                 env.count(port, {"rx_overflow": 1})
                 continue
             env.error(
@@ -808,6 +828,12 @@ class Scoreboard:
             return None
         env.error(f"port {port}: unexpected fabric frame {data.hex()}")
         return None
+
+    def cover_ingress(self, port, data, expected):
+        cover.ingress_class(expected.cls, port)
+        record = expected.record
+        if expected.cls == Cls.PTP:
+            cover.frame(data, record.msg_type, record.udp, record.two_step, self.env.cfg.ports[port].p2p)
 
     def two_step_ingress(self, port, head, expected, record):
         """Tracker answer in the record of a whole frame."""
@@ -821,6 +847,7 @@ class Scoreboard:
         return engine.egress(head.frame, head.record, port, eg_stamp, self.two_step.slot(port, head.record))
 
     def follow_up_dropped(self, port, head, expected):
+        cover.hit("egress/follow_up_dropped")
         self.env.count(port, expected.counts)
         self.checked[port][expected.action] += 1
         self.two_step.launched(port, head.record, expected, self.env.cycle or 0)
@@ -833,6 +860,9 @@ class Scoreboard:
 
     def fabric_sent(self, port, data, record):
         env = self.env
+        entry = getattr(record, "tracked", None)
+        if entry is not None and record.msg_type in engine.FOLLOW_TYPES and entry.live and not entry.slots[port].stamped:
+            cover.hit("egress/follow_up_before_residence")
         self.tx[port].append(Outgoing(data, record, env.cycle or 0))
 
     def tx_frame(self, frame: TxFrame):
@@ -858,6 +888,7 @@ class Scoreboard:
             env.error(f"port {port}: unexpected frame on the MAC {data.hex()}")
             return
         self.link_sent(port, head, frame)
+        self.cover_egress(head, expected)
         env.count(port, expected.counts)
         self.checked[port][expected.action] += 1
         self.two_step.launched(port, head.record, expected, env.cycle or 0)
@@ -867,9 +898,19 @@ class Scoreboard:
             self.corrections.append((port, frame.slot, expected.residence, expected.value, expected.exact))
         self.env.tx_done += 1
 
+    def cover_egress(self, head, expected):
+        record = head.record
+        if expected.action == engine.POISON:
+            cover.poison(record.stamp_valid, expected.residence, record.rr)
+        elif expected.action == engine.CORRECT:
+            cover.hit("egress/follow_up_corrected" if record.msg_type in engine.FOLLOW_TYPES else "egress/corrected")
+            if "tx_saturated" in expected.counts:
+                cover.hit("egress/saturated_high" if expected.value > 0 else "egress/saturated_low")
+
     # Link-down outcome
 
     def link_discard(self, port, head):
+        cover.hit("egress/link_discard")
         self.discarded[port] += 1
         self.env.count(port, {"tx_link_down_discard": 1})
         self.two_step.discarded(port, head.record, self.env.cycle or 0)
@@ -964,6 +1005,9 @@ class Scoreboard:
                 f"was sent, expected a discard (link_up edges {env.link_edges[port][-4:]})"
             )
         self.cover_link(port, head.handover, grant, "sent")
+        end = frame.slot + (len(frame.data) + 7) // 8
+        if any(not up and frame.slot < cycle < end for cycle, up in env.link_edges[port]):
+            cover.hit("egress/link_down_mid_frame")
         self.start_judged(port, head, frame)
         self.last_sent[port] = (grant, env.cycle or 0, frame.cross, len(frame.data), frame.slot)
 
@@ -1049,6 +1093,7 @@ class Scoreboard:
                     self.rx[port].popleft()
                     self.outcomes[port].append(("dropped", 0))
                     self.overflow_dropped[port] += 1
+                    cover.hit("ingress/overflow_dropped")
                     self.env.count(port, {"rx_overflow": 1})
 
 

@@ -9,6 +9,7 @@ from cocotb.clock import Clock
 from cocotb.handle import Immediate
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+import cover
 from tracker import (
     ANSWER_LIMIT,
     COUNTERS,
@@ -24,6 +25,7 @@ from structs import pack, unpack
 CLOCK_NS = 10
 DETAIL_LIMIT = 30
 QUIET_CYCLES = 8
+cover.watch()
 
 ALLOC = 0
 LOOKUP = 1
