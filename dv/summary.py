@@ -8,13 +8,21 @@ from pathlib import Path
 TIMEOUT_EXIT = 124
 
 
+def run_status(run_dir):
+    """Exit code and wall-clock seconds of a run, each None where unknown."""
+    try:
+        words = (Path(run_dir) / "status").read_text().split()
+        exit_code = int(words[0])
+    except (OSError, ValueError, IndexError):
+        return None, None
+    seconds = int(words[1]) if len(words) > 1 and words[1].isdigit() else None
+    return exit_code, seconds
+
+
 def judge(run_dir):
     """Return the (test, passed) pairs of a run and the problems of the run itself."""
     run_dir = Path(run_dir)
-    try:
-        exit_code = int((run_dir / "status").read_text().split()[0])
-    except (OSError, ValueError, IndexError):
-        exit_code = None
+    exit_code, _ = run_status(run_dir)
     try:
         root = ElementTree.parse(run_dir / "results.xml").getroot()
     except (OSError, ElementTree.ParseError):
@@ -46,6 +54,20 @@ def is_known(test, simulator, known):
     return test in known or f"{test}@{simulator}" in known
 
 
+def report_times(rows, durations):
+    """Verilator build times and the longest runs, for the time budget of CI."""
+    suites = sorted({row[0] for row in rows})
+    for suite in suites:
+        path = Path(rows[0][3]).parents[2] / suite / "verilator.build.seconds"
+        if path.is_file():
+            print(f"  time      {suite} Verilator build {path.read_text().strip()} s")
+    for simulator in sorted({row[1] for row in rows}):
+        total = sum(seconds for seconds, label in durations if label.endswith(f"[{simulator}]"))
+        print(f"  time      runs on {simulator}: {total} s in all")
+    for seconds, label in sorted(durations, reverse=True)[:8]:
+        print(f"  time      {label} {seconds} s")
+
+
 def main():
     rows = [line.strip().split("\t") for line in Path(sys.argv[1]).read_text().splitlines() if line.strip()]
     if not rows:
@@ -55,10 +77,14 @@ def main():
 
     passed = failed = known_count = 0
     per_suite = {}
+    durations = []
     for row in rows:
         suite, simulator, module, run_dir = row[:4]
         known = row[4].split() if len(row) > 4 else []
         tests, problems, _ = judge(run_dir)
+        seconds = run_status(run_dir)[1]
+        if seconds is not None:
+            durations.append((seconds, f"{suite}/{module} [{simulator}]"))
         counts = per_suite.setdefault(suite, [0, 0])
         label = f"{suite}/{module} [{simulator}]"
         for test, ok in tests:
@@ -79,6 +105,7 @@ def main():
             counts[1] += 1
             print(f"  FAIL   {label} {problem}, see {run_dir}/run.log")
 
+    report_times(rows, durations)
     for suite, (suite_passed, suite_failed) in sorted(per_suite.items()):
         print(f"{suite}: {suite_passed} passed, {suite_failed} failed")
     if known_count:
