@@ -19,21 +19,54 @@ FORMAT_FILES := $(shell find rtl dv/tb -name '*.sv' -o -name '*.svh' 2>/dev/null
 SUITES ?= $(sort $(patsubst dv/tests/%/suite.mk,%,$(wildcard dv/tests/*/suite.mk)))
 TEST_DIR := $(BUILD_DIR)/test
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format lint-filelist elab synth test test-runs mutants probes clean FORCE
+.PHONY: all ci ci-step lint lint-verilator lint-slang lint-format lint-filelist elab synth test test-runs coverage mutants \
+  probes clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test elab
 
 include tools/flow.mk
 
-# Every step runs, so one report shows everything that fails
+# Every step runs, so one report shows everything that fails. The steps go in three lanes side by side, each
+# step's output in its own log, shown in a fixed order once all are done. The mutant lane gets half the jobs so
+# that the test runs, which have a wall-clock limit, keep most of the machine.
+CI_STEPS := lint test coverage elab formal mutants probes
+CI_LANES := "test coverage" "lint elab formal" "mutants probes"
+CI_DIR := $(BUILD_DIR)/ci
+CI_MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+
 ci:
-	@status=0; \
-	for step in lint test elab formal mutants probes; do \
-	  echo "== $$step"; \
-	  $(MAKE) --no-print-directory $$step || status=1; \
+	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
+	@start=$$(date +%s); \
+	for lane in $(CI_LANES); do \
+	  ( for step in $$lane; do $(MAKE) --no-print-directory ci-step STEP=$$step; done ) & \
 	done; \
+	wait; \
+	status=0; \
+	for step in $(CI_STEPS); do \
+	  echo "== $$step"; \
+	  cat $(CI_DIR)/$$step.log; \
+	  read code seconds < $(CI_DIR)/$$step.status || code=1; \
+	  [ "$$code" = 0 ] || status=1; \
+	done; \
+	echo "== time"; \
+	for step in $(CI_STEPS); do \
+	  read code seconds < $(CI_DIR)/$$step.status; \
+	  printf '  %-9s %5s s, exit %s\n' $$step "$$seconds" "$$code"; \
+	done; \
+	echo "  all       $$(( $$(date +%s) - start )) s"; \
+	summary=$$(grep -h '^[0-9]* passed, [0-9]* failed$$' $(CI_DIR)/test.log 2>/dev/null | tail -1); \
+	echo "$${summary:-0 passed, 1 failed}"; \
 	exit $$status
+
+ci-step:
+	@echo "  start     $(STEP)"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory $(STEP) $(if $(filter mutants probes,$(STEP)),JOBS=$(CI_MUTANT_JOBS)) \
+	  > $(CI_DIR)/$(STEP).log 2>&1; \
+	code=$$?; \
+	echo $$code $$(( $$(date +%s) - start )) > $(CI_DIR)/$(STEP).status; \
+	echo "  done      $(STEP) (exit $$code)"
 
 # Lint
 
@@ -126,22 +159,26 @@ cocotb_env = COCOTB_TEST_MODULES=$(call module_of,$(1)) \
   PYTHONPATH=$(CURDIR)/dv/tests/$(call suite_of,$(1)):$(CURDIR)/dv/model:$(CURDIR)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
 
 # The Verilator model of a suite is built once and run by every module
+# It carries line, branch and covergroup coverage, so the coverage target only merges what the runs wrote
 VERILATOR_TEST_FLAGS := -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
-  --assert --timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
+  --assert --timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  --coverage-line --coverage-user
 
 run_sim = $(call sim_cocotb,$($(1).sources),$($(1).top))
-run_verilator = $(TEST_DIR)/$(1)/verilator.obj/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED)
+run_verilator = $(TEST_DIR)/$(1)/verilator.obj/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED) \
+  +verilator+coverage+file+$(2)/coverage.dat
 
 define suite_rules
 $(TEST_DIR)/$(1)/verilator.obj/Vtop: $(call source_files,$($(1).sources)) dv/tests/$(1)/suite.mk
 	@rm -f $$@
 	@mkdir -p $$(@D)
 	@echo "  build     $(1) [verilator]"
-	@{ $(VERILATOR) $(VERILATOR_TEST_FLAGS) -Mdir $$(@D) --top-module $($(1).top) \
+	@start=$$$$(date +%s); { $(VERILATOR) $(VERILATOR_TEST_FLAGS) -Mdir $$(@D) --top-module $($(1).top) \
 	    -LDFLAGS "-Wl,-rpath,$$(COCOTB_LIB_DIR) -L$$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	    $(call source_args,$($(1).sources)) $$(COCOTB_SHARE)/lib/verilator/verilator.cpp && \
 	  $$(MAKE) -C $$(@D) -f Vtop.mk; } > $$(@D)/../verilator.build.log 2>&1 || \
-	  echo "  FAILED    $(1) [verilator] build, see $$(@D)/../verilator.build.log"
+	  echo "  FAILED    $(1) [verilator] build, see $$(@D)/../verilator.build.log"; \
+	  echo $$$$(( $$$$(date +%s) - start )) > $$(@D)/../verilator.build.seconds
 
 $(addsuffix /status,$(foreach module,$($(1).modules),$(TEST_DIR)/$(1)/verilator/$(module))): \
   $(TEST_DIR)/$(1)/verilator.obj/Vtop
@@ -154,11 +191,12 @@ endef
 $(foreach suite,$(SUITES),$(eval $(call suite_rules,$(suite))))
 
 $(TEST_DIR)/%/status: FORCE
-	@rm -f $(@D)/results.xml $(@D)/run.log
+	@rm -f $(@D)/results.xml $(@D)/run.log $(@D)/coverage.dat $(@D)/cover.json
 	@mkdir -p $(@D)
 	@echo "  run       $(call suite_of,$*)/$(call module_of,$*) [$(call simulator_of,$*)]"
-	@$(call cocotb_env,$*) timeout --kill-after=30 $(TEST_TIMEOUT) $(call run_$(call simulator_of,$*),$(call suite_of,$*)) \
-	  > $(@D)/run.log 2>&1; echo $$? > $@
+	@start=$$(date +%s); $(call cocotb_env,$*) timeout --kill-after=30 $(TEST_TIMEOUT) \
+	  $(call run_$(call simulator_of,$*),$(call suite_of,$*),$(abspath $(@D))) \
+	  > $(@D)/run.log 2>&1; echo $$? $$(( $$(date +%s) - start )) > $@
 
 test:
 	$(file >$(shell mkdir -p $(TEST_DIR))$(TEST_DIR)/runs.tsv,$(foreach run,$(RUNS),$(call run_row,$(run))$(newline)))
@@ -166,6 +204,13 @@ test:
 	@$(PYTHON) dv/summary.py $(TEST_DIR)/runs.tsv
 
 test-runs: $(patsubst %,$(TEST_DIR)/%/status,$(RUNS))
+
+# Line and branch coverage merged from the Verilator runs of the test target, and the cover points of every run
+# on both simulators, per unit against the target with the exclusions and known shortfalls of one file
+
+coverage:
+	@$(PYTHON) dv/coverage/report.py --runs $(TEST_DIR)/runs.tsv --waivers dv/coverage/waivers.tsv \
+	  --work $(BUILD_DIR)/coverage
 
 # Mutants of the ready units, each on a copy of the tree
 
