@@ -58,7 +58,7 @@ def read_waivers(path, problems):
 
 
 def run_dirs(runs_file, problems):
-    rows = [line.split("\t") for line in Path(runs_file).read_text().splitlines() if line.strip()]
+    rows = [line.strip().split("\t") for line in Path(runs_file).read_text().splitlines() if line.strip()]
     if not rows:
         problems.add(f"{runs_file}: no test run listed")
     return [(row[1], Path(row[3])) for row in rows]
@@ -117,8 +117,31 @@ def read_info(path, kind, problems):
     return points
 
 
+BLOCKS = (
+    (re.compile(r"\s*`ifn?def\b"), re.compile(r"\s*`endif\b")),
+    (re.compile(r"\s*function\b"), re.compile(r"\s*endfunction\b")),
+)
+
+
+def block_end(lines, number):
+    """Last line of the `ifdef or function block that opens on line number, or number itself."""
+    for opening, closing in BLOCKS:
+        if not opening.match(lines[number - 1]):
+            continue
+        depth = 1
+        for inner in range(number + 1, len(lines) + 1):
+            if opening.match(lines[inner - 1]):
+                depth += 1
+            elif closing.match(lines[inner - 1]):
+                depth -= 1
+                if not depth:
+                    return inner
+    return number
+
+
 def excluded_lines(source, waivers, used):
-    """Line numbers of a file that the exclusions take out. A matching `ifdef or `ifndef takes its whole block."""
+    """Line numbers of a file that the exclusions take out. A matching line that opens an `ifdef or a function
+    takes its whole block."""
     try:
         lines = Path(source).read_text().splitlines()
     except OSError:
@@ -128,20 +151,9 @@ def excluded_lines(source, waivers, used):
         if not fnmatch.fnmatch(source, pattern_file):
             continue
         for number, text in enumerate(lines, 1):
-            if not pattern.search(text):
-                continue
-            used.add(index)
-            numbers.add(number)
-            if re.match(r"\s*`ifn?def\b", text):
-                depth = 1
-                for inner, inner_text in enumerate(lines[number:], number + 1):
-                    numbers.add(inner)
-                    if re.match(r"\s*`ifn?def\b", inner_text):
-                        depth += 1
-                    elif re.match(r"\s*`endif\b", inner_text):
-                        depth -= 1
-                        if not depth:
-                            break
+            if pattern.search(text):
+                used.add(index)
+                numbers.update(range(number, block_end(lines, number) + 1))
     return numbers
 
 
