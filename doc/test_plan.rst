@@ -159,3 +159,73 @@ Two-step forwarding, peer delay and servo at the top level
    * - egress pause (``test_egress_pause``)
      - the MAC withholding slots while the fabric sends back to back, no beat lost or duplicated when
        ``fab_tx_tready`` falls
+
+Coverage
+--------
+
+Coverage is measured in the same runs as the tests, so nothing is simulated twice. The Verilator model of every suite
+is built with line and branch coverage, and each Verilator run writes its own counts next to its results.
+``make coverage`` merges the counts of every suite (top, rtc, trk, underrun and pdelay_pair) with
+``verilator_coverage`` and reports lines and branches per unit and for the whole block. A branch is one arm of an
+``if`` or of a conditional operator, and the arms of a ``case`` count as lines. The annotated sources of the merged
+counts are left in ``build/coverage/annotated``, and the points never reached in ``build/coverage/missed.txt``.
+
+The target is 90% of the lines and 90% of the branches in every unit. A unit belongs to its files by name
+(``rtl/gi_parse*.sv`` is parse, ``rtl/common`` and ``gi_pkg.sv`` are common, ``gi_top.sv`` is top), and the
+testbench wrappers are not counted. ``dv/coverage/waivers.tsv`` holds the only exceptions, each with its reason:
+
+* an excluded source line, such as assertion code, a default arm that cannot be reached or a branch taken in reset
+  only
+* a unit that is short of the target, with the figure it was last measured at, so that a drop below that figure
+  still fails
+* a cover bin that no test can reach yet
+
+A unit short of the target is fixed by tests that reach its lines, and not by exclusions. The step fails on a unit
+below its target or its listed figure, on a run without coverage data or cover counts, on a line of the merged
+report that it cannot read, and on a bin that was never hit and is not listed.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are counted by the testbenches themselves (``dv/cover.py``), on both simulators, from what the
+scoreboards see at the ports and from the decisions of the reference model. Each run writes ``cover.json`` beside
+its results, and ``make coverage`` adds them up. A bin is hit when the frame or event it names was checked.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Bins
+     - Counted where
+   * - ``frame``
+     - message type (Sync, Delay_Req, Pdelay_Req, Pdelay_Resp, Follow_Up, Pdelay_Resp_Follow_Up) x Layer 2, UDP/IPv4
+       or UDP/IPv4 with options x 0, 1 or 2 VLAN tags x one-step or two-step x e2e or p2p ingress port, 144 bins
+     - a whole PTP frame reaching the fabric with its record checked
+   * - ``ingress``
+     - every frame class on every port, a frame cut by overflow, a frame dropped by overflow
+     - the ingress scoreboard
+   * - ``rtc``
+     - rounding ties that go down and up, saturation at both limits, all 8 ports requesting in one cycle
+     - the correction pipeline's own testbench
+   * - ``poison``
+     - stamp missing, negative residence, residence of 2^40 or more, rate below and at or above its range
+     - poisoned corrections at the correction pipeline and at the MAC
+   * - ``egress``
+     - corrected, poisoned, saturated at either limit, Follow_Up corrected and dropped, a Follow_Up handed over
+       before its Sync's residence is stored, a link-down discard, link down in mid-frame, a fabric underrun
+     - the egress scoreboard and the counters as read
+   * - ``tracker``
+     - allocation, refusal for a full table and for a collision, ambiguous key, lookup hit and miss, stale handle on
+       a stamp, a read and a release, retirement, aging, sequenceId wrap from 0xFFFF to 0
+     - the tracker model, in the tracker and top-level suites
+   * - ``pdelay``
+     - one-step and two-step exchanges, both responder modes, a timeout with no response, with a late response,
+       with no Follow_Up and with a late Follow_Up
+     - the peer-delay model
+   * - ``servo``
+     - sample, outlier, step, clamp, anti-windup (a sample that leaves the clamp at once), a pair discarded by the
+       epoch rule
+     - the servo model
+   * - ``irq``
+     - every bit of ``INT_STATUS``, the peer-delay bits per port
+     - reads of ``INT_STATUS``
