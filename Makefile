@@ -127,8 +127,13 @@ source_args = $(foreach source,$(1),$(if $(filter %.f,$(source)),-f $(source),$(
 source_files = $(foreach source,$(filter-out -% +%,$(1)),$(source) $(if $(filter %.f,$(source)),$(call source_files,$(shell cat $(source)))))
 
 # A run is SUITE/SIMULATOR/MODULE, with its results in the folder of that name under TEST_DIR
-RUNS := $(foreach suite,$(SUITES),$(foreach module,$($(suite).modules),\
+ALL_RUNS := $(foreach suite,$(SUITES),$(foreach module,$($(suite).modules),\
   $(foreach simulator,$(SIMULATORS),$(suite)/$(simulator)/$(module))))
+
+# The longest runs start first, so that none of them is left running alone at the end of the step
+TEST_FIRST ?=
+FIRST_RUNS := $(foreach first,$(TEST_FIRST),$(filter $(subst /,/%/,$(first)),$(ALL_RUNS)))
+RUNS := $(FIRST_RUNS) $(filter-out $(FIRST_RUNS),$(ALL_RUNS))
 
 define newline
 

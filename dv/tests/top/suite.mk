@@ -8,3 +8,6 @@ SUITE_MODULES  := test_regs test_clock test_pair test_all_ports test_correction 
                   test_header test_irq \
                   test_wire test_meet
 SUITE_KNOWN    :=
+
+# Coverage closure
+SUITE_MODULES  += test_cover_frames
