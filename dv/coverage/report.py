@@ -84,36 +84,59 @@ def merge_lines(runs, work, problems):
         check=True,
         capture_output=True,
     )
-    points = {}
-    for kind in ("line", "branch"):
-        info = work / f"{kind}.info"
-        subprocess.run(
-            ["verilator_coverage", "--filter-type", kind, "--write-info", str(info), str(merged)],
-            check=True,
-            capture_output=True,
-        )
-        points[kind] = read_info(info, kind, problems)
-    return points
+    info = work / "line.info"
+    subprocess.run(
+        ["verilator_coverage", "--filter-type", "line", "--write-info", str(info), str(merged)],
+        check=True,
+        capture_output=True,
+    )
+    return {"line": read_lines(info, problems), "branch": read_branches(merged, problems)}
 
 
-def read_info(path, kind, problems):
-    """Points of an lcov file as {(file, line, name): count}."""
-    points = {}
+def read_lines(path, problems):
+    """Source lines of an lcov file as {(file, line, ""): count}, summed over the places that report a line."""
+    points = defaultdict(int)
     source = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
         tag, _, value = line.partition(":")
         if tag == "SF":
             source = value
-        elif tag == "DA" and kind == "line":
+        elif tag == "DA":
             line_number, count = value.split(",")[:2]
-            points[(source, int(line_number), "")] = int(count)
-        elif tag == "BRDA" and kind == "branch":
-            line_number, block, name, count = value.split(",")
-            points[(source, int(line_number), f"{block}.{name}")] = 0 if count == "-" else int(count)
-        elif tag in ("TN", "DA", "BRDA", "BRF", "BRH", "LF", "LH", "FN", "FNDA", "FNF", "FNH") or line == "end_of_record":
+            points[(source, int(line_number), "")] += int(count)
+        elif tag in ("TN", "BRDA", "BRF", "BRH", "LF", "LH") or line == "end_of_record":
             continue
         else:
             problems.add(f"{path}:{number}: unparsed line")
+    return points
+
+
+POINT = re.compile(r"C '(.*)' (\d+)")
+
+
+def read_branches(path, problems):
+    """Branch points of the merged counts as {(file, line, "column kind"): count}.
+
+    A parameterized module is counted once for all its copies, the way its lines are, so that an arm is reached when
+    any instance takes it. The lcov file is not used here, because it repeats an arm on every line of its block.
+    """
+    points = defaultdict(int)
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if line.startswith("#") or not line.strip():
+            continue
+        match = POINT.fullmatch(line)
+        if not match:
+            problems.add(f"{path}:{number}: unparsed line")
+            continue
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        if fields.get("t") != "branch":
+            continue
+        try:
+            key = (fields["f"], int(fields["l"]), f"column {fields['n']} {fields['o']}")
+        except (KeyError, ValueError):
+            problems.add(f"{path}:{number}: unparsed line")
+            continue
+        points[key] += int(match.group(2))
     return points
 
 
@@ -163,7 +186,7 @@ def line_report(points, waivers, problems, out):
     used = set()
     missed = defaultdict(list)
     for kind, table in points.items():
-        for (source, line_number, name), count in table.items():
+        for (source, line_number, name), count in sorted(table.items()):
             unit = unit_of(source)
             if unit is None:
                 problems.add(f"{source}: file of no unit")
