@@ -167,22 +167,25 @@ Coverage is measured in the same runs as the tests, so nothing is simulated twic
 is built with line and branch coverage, and each Verilator run writes its own counts next to its results.
 ``make coverage`` merges the counts of every suite (top, rtc, trk, underrun and pdelay_pair) with
 ``verilator_coverage`` and reports lines and branches per unit and for the whole block. A branch is one arm of an
-``if`` or of a conditional operator, and the arms of a ``case`` count as lines. The annotated sources of the merged
-counts are left in ``build/coverage/annotated``, and the points never reached in ``build/coverage/missed.txt``.
+``if`` or of a conditional operator, and the arms of a ``case`` count as lines. A line or branch of a module counts
+as reached when any of its instances reaches it, also where parameters give each port a copy of its own. The annotated
+sources of the merged counts are left in ``build/coverage/annotated``, and the points never reached in
+``build/coverage/missed.txt``.
 
 The target is 90% of the lines and 90% of the branches in every unit. A unit belongs to its files by name
 (``rtl/gi_parse*.sv`` is parse, ``rtl/common`` and ``gi_pkg.sv`` are common, ``gi_top.sv`` is top), and the
 testbench wrappers are not counted. ``dv/coverage/waivers.tsv`` holds the only exceptions, each with its reason:
 
 * an excluded source line, such as assertion code, a default arm that cannot be reached or a branch taken in reset
-  only
+  only (a line that opens an ```ifdef`` or a function takes the whole block)
 * a unit that is short of the target, with the figure it was last measured at, so that a drop below that figure
   still fails
 * a cover bin that no test can reach yet
 
 A unit short of the target is fixed by tests that reach its lines, and not by exclusions. The step fails on a unit
 below its target or its listed figure, on a run without coverage data or cover counts, on a line of the merged
-report that it cannot read, and on a bin that was never hit and is not listed.
+report that it cannot read, and on a bin that was never hit and is not listed. The listed shortfalls and bins are
+printed with their reasons in every report, so they stay in view while CI passes.
 
 Cover points
 ~~~~~~~~~~~~

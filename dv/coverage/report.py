@@ -289,7 +289,7 @@ def cover_report(runs, waivers, problems, out):
             out(f"  KNOWN  bin never hit: {name} ({reason})")
     for pattern, _ in waivers["bin"]:
         if pattern not in used:
-            out(f"  note   known bin {pattern} is hit now, its line can go")
+            out(f"  note   known bin {pattern} matches no bin that was missed, its line can go")
     return counts
 
 
