@@ -131,7 +131,8 @@ ALL_RUNS := $(foreach suite,$(SUITES),$(foreach module,$($(suite).modules),\
   $(foreach simulator,$(SIMULATORS),$(suite)/$(simulator)/$(module))))
 
 # The longest runs start first, so that none of them is left running alone at the end of the step
-TEST_FIRST ?=
+TEST_FIRST ?= top/test_stress top/test_wire top/test_regs top/test_link top/test_corners top/test_irq top/test_reset \
+  top/test_two_step top/test_servo top/test_pdelay_faults trk/test_random_0 trk/test_random_3 trk/test_random_2 trk/test_random_1
 FIRST_RUNS := $(foreach first,$(TEST_FIRST),$(filter $(subst /,/%/,$(first)),$(ALL_RUNS)))
 RUNS := $(FIRST_RUNS) $(filter-out $(FIRST_RUNS),$(ALL_RUNS))
 
