@@ -901,6 +901,7 @@ class Scoreboard:
     def cover_egress(self, head, expected):
         record = head.record
         if expected.action == engine.POISON:
+            cover.hit("egress/poisoned")
             cover.poison(record.stamp_valid, expected.residence, record.rr)
         elif expected.action == engine.CORRECT:
             cover.hit("egress/follow_up_corrected" if record.msg_type in engine.FOLLOW_TYPES else "egress/corrected")
