@@ -219,6 +219,7 @@ def line_report(points, waivers, problems, out):
                 whole[kind][index] += totals[kind][unit][index]
             if not total:
                 problems.add(f"{unit}: no {kind} points")
+                status.append(f"no {kind} points")
                 row += f" {'-':>17}"
                 continue
             figure = 100.0 * hit / total
