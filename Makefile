@@ -131,8 +131,9 @@ ALL_RUNS := $(foreach suite,$(SUITES),$(foreach module,$($(suite).modules),\
   $(foreach simulator,$(SIMULATORS),$(suite)/$(simulator)/$(module))))
 
 # The longest runs start first, so that none of them is left running alone at the end of the step
-TEST_FIRST ?= top/test_stress top/test_wire top/test_regs top/test_link top/test_corners top/test_irq top/test_reset \
-  top/test_two_step top/test_servo top/test_pdelay_faults trk/test_random_0 trk/test_random_3 trk/test_random_2 trk/test_random_1
+TEST_FIRST ?= top/test_stress top/test_wire top/test_servo top/test_pdelay_faults top/test_irq top/test_two_step_corners \
+  top/test_regs top/test_corners top/test_link top/test_reset top/test_two_step trk/test_random_0 trk/test_random_3 \
+  trk/test_random_2 trk/test_random_1
 FIRST_RUNS := $(foreach first,$(TEST_FIRST),$(filter $(subst /,/%/,$(first)),$(ALL_RUNS)))
 RUNS := $(FIRST_RUNS) $(filter-out $(FIRST_RUNS),$(ALL_RUNS))
 
@@ -165,10 +166,10 @@ cocotb_env = COCOTB_TEST_MODULES=$(call module_of,$(1)) \
   PYTHONPATH=$(CURDIR)/dv/tests/$(call suite_of,$(1)):$(CURDIR)/dv/model:$(CURDIR)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
 
 # The Verilator model of a suite is built once and run by every module
-# It carries line, branch and covergroup coverage, so the coverage target only merges what the runs wrote
+# It carries line and branch coverage, so the coverage target only merges what the runs wrote
 VERILATOR_TEST_FLAGS := -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
   --assert --timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --coverage-line --coverage-user
+  --coverage-line
 
 run_sim = $(call sim_cocotb,$($(1).sources),$($(1).top))
 run_verilator = $(TEST_DIR)/$(1)/verilator.obj/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED) \
