@@ -833,12 +833,13 @@ of unmapped addresses return 0.
      - ``CAP0_SEC_LO``, ``CAP0_SEC_HI``, ``CAP0_NS``, ``CAP0_FRAC``
      - RO
      - 0
-     - capture 0 stamp, laid out as the snapshot, fraction in [15:0]
+     - capture 0 stamp, laid out as the time snapshot, fraction in [15:0]; reading ``CAP0_SEC_LO`` takes the
+       capture's snapshot
    * - 0x070 to 0x07C
      - ``CAP1_*``
      - RO
      - 0
-     - capture 1 stamp
+     - capture 1 stamp, with a snapshot of its own
    * - 0x080
      - ``INT_STATUS``
      - W1C
@@ -1030,8 +1031,11 @@ snapshot, and returns the snapshot seconds. The other snapshot registers return 
 ``PHC_TIME_SEC_LO`` followed by the other words gives one consistent time. The snapshot FRT stamp of access cycle
 ``n`` is ``S(n)``.
 
-The capture registers have no snapshot. Software that can see captures in quick succession clears
-``INT_STATUS.capture0``, reads the four words, and reads them again if the bit has been set in the meantime.
+Each capture has a snapshot of its own that works the same way. Reading ``CAPn_SEC_LO`` returns the seconds of the
+stamp that ``CAPn`` holds in the access cycle and copies that whole stamp into the snapshot of capture ``n``.
+``CAPn_SEC_HI``, ``CAPn_NS`` and ``CAPn_FRAC`` return that snapshot. A read of ``CAPn_SEC_LO`` followed by the other
+three words therefore gives one stamp, even when a new capture lands between the reads. The snapshot is 0 after reset,
+and it changes only when ``CAPn_SEC_LO`` is read.
 
 ``STATUS`` shows ``link_up`` through the same synchronizer as the egress path. A change of ``link_up[p]`` first
 present in cycle ``k`` reads from access cycle ``k + 2``, or ``k + 3`` when the change meets the clock edge that ends
@@ -1042,7 +1046,8 @@ the reset reads 1 from cycle 1.
 of delay, so ``irq`` is high in cycle ``n`` when ``INT_STATUS`` and ``INT_ENABLE`` held a common bit in cycle
 ``n - 1``.
 
-``INT_STATUS.capture<n>`` reads 1 from the first cycle in which ``CAPn`` holds the new stamp. The bits from 4 up are
+``INT_STATUS.capture<n>`` reads 1 from the first cycle in which ``CAPn`` holds the new stamp, which is the first
+access cycle in which a read of ``CAPn_SEC_LO`` takes the new stamp into the snapshot. The bits from 4 up are
 set by the events that advance the named counters, saturated or not. Such a bit reads 1 from the cycle in which the
 counter would first read its new value. A bit stays set until software writes 1 to it. Bits not in the table read 0
 and ignore writes, in ``INT_STATUS`` and ``INT_ENABLE`` alike. For example, a write of 0xFFFFFFFF to ``INT_ENABLE``
@@ -1250,9 +1255,11 @@ Where requests meet
        ``w + 1``
      - the bit stays set
    * - A capture and a read of its registers in one cycle
-     - the read returns the previous capture
-   * - A capture between the reads of the four words of its registers
-     - the words read after it return the new capture
+     - the read returns the previous capture, and a read of ``CAPn_SEC_LO`` copies the previous capture into the
+       snapshot
+   * - A capture between the read of ``CAPn_SEC_LO`` and the reads of the other three words
+     - the other words return the snapshot, so all four words give the earlier capture; the next read of
+       ``CAPn_SEC_LO`` returns the new one
    * - A ``link_up`` change and a read of ``STATUS``
      - the read returns the synchronized value held in its access cycle
    * - A register write while the measured link delay, a measured rate ratio or the servo's frequency word is in force

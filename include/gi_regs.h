@@ -54,7 +54,7 @@
 
 #define GI_REG_PPS_WIDTH         0x050u
 
-/* Captures, n = 0 or 1 */
+/* Captures, n = 0 or 1, each with a snapshot taken by a read of GI_REG_CAP_SEC_LO(n) */
 #define GI_REG_CAP_SEC_LO(n)     (0x060u + 0x10u * (n))
 #define GI_REG_CAP_SEC_HI(n)     (0x064u + 0x10u * (n))
 #define GI_REG_CAP_NS(n)         (0x068u + 0x10u * (n))
