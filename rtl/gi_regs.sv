@@ -195,6 +195,7 @@ module gi_regs
   logic [EpochW-1:0] snap_epoch;
   logic [FrtW-1:0] snap_frt;
   gi_ts_t capture[2];
+  gi_ts_t capture_snap[2];
 
   logic [NumPorts-1:0] port_hit;
   logic [NumPorts-1:0] port_read_only;
@@ -373,11 +374,11 @@ module gi_regs
       RegPpsWidth:           read_data = phc_reg.pps_width;
       RegCapSecLo:           read_data = capture[capture_index].sec[RegW-1:0];
       RegCapSecHi: begin
-        read_data[SecHiW-1:0] = capture[capture_index].sec[SecW-1:RegW];
-        read_data[EpochLsb+:EpochW] = capture[capture_index].epoch;
+        read_data[SecHiW-1:0] = capture_snap[capture_index].sec[SecW-1:RegW];
+        read_data[EpochLsb+:EpochW] = capture_snap[capture_index].epoch;
       end
-      RegCapNs:              read_data[PhcNsW-1:0] = capture[capture_index].ns[PhcNsW-1:0];
-      RegCapFrac:            read_data[TsFracW-1:0] = capture[capture_index].frac;
+      RegCapNs:              read_data[PhcNsW-1:0] = capture_snap[capture_index].ns[PhcNsW-1:0];
+      RegCapFrac:            read_data[TsFracW-1:0] = capture_snap[capture_index].frac;
       RegIntStatus:          read_data = int_status;
       RegIntEnable:          read_data = int_enable;
       RegClockIdLo:          read_data = node_reg.clock_id[RegW-1:0];
@@ -528,13 +529,21 @@ module gi_regs
     end
   end
 
-  // Captures
+  // Captures, each with a snapshot taken by the read of its seconds
   for (genvar i = 0; i < 2; i++) begin : g_capture
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         capture[i] <= '0;
       end else if (phc_status.capture_valid[i]) begin
         capture[i] <= gi_ts_t'(phc_status.capture[i]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        capture_snap[i] <= '0;
+      end else if (read_ok && (reg_sel == RegCapSecLo) && (capture_index == 1'(i))) begin
+        capture_snap[i] <= capture[i];
       end
     end
   end
