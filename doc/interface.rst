@@ -656,6 +656,62 @@ exchange whose responder sourcePortIdentity differs from the anchor's restarts t
 Until a ratio is measured, ``nRR`` is exactly 1.0 (2^40). The new ``nRR`` applies to samples of later exchanges. The
 meanLinkDelay, its valid bit and ``nRR`` read in ``MEAN_LINK_DELAY`` and ``NRR``.
 
+Timing
+~~~~~~
+
+The record of a received Pdelay message reaches the peer-delay logic ``E`` cycles after the last beat of its frame on
+``mac_rx`` (cycle ``L``). ``E`` is 4, or 3 for a frame that started on lane 4 and whose last beat holds 4 bytes or
+fewer, because the realignment then adds no beat. An exchange completes in cycle ``L + E`` of the message that
+completes it.
+
+Each port builds its generated frames one at a time. A frame that the port starts to build in cycle ``b`` is ready to
+go in cycle ``b + 3``, and its first beat is taken in the cycle after that, which is the cycle ``a`` of the transmit
+rules, when no other frame is in progress or waiting on the port's transmit path. Otherwise it is taken at the next
+frame boundary. The builder is free again from the cycle after the frame has been taken whole and its egress stamp
+reported. That cycle ``F`` lies at least 19 cycles before the frame's last beat appears on ``mac_tx``. When the MAC
+grants every slot from cycle ``a + 1`` on and the wire is free, ``F = a + n``, where ``n`` is the number of beats of
+the frame (9 over Layer 2 and 13 over UDP), and the last beat appears on ``mac_tx`` in cycle ``F + 19``.
+
+A port starts a frame in the first cycle in which its builder is free and the frame is due, in this order:
+
+* A Pdelay_Resp is due in cycle ``L + E + 2`` of its Pdelay_Req with the one-step responder, and in cycle
+  ``L + E + 38`` with the two-step responder, which splits ``t2`` into seconds and nanoseconds first. A Pdelay_Resp
+  whose request waited in the queue is due 1 cycle after ``F`` of the last frame of the previous response, or 37
+  cycles after it with the two-step responder.
+* A Pdelay_Resp_Follow_Up is due 36 cycles after the builder is free from its Pdelay_Resp, while ``t3`` is split.
+  Nothing else starts in between.
+* A Pdelay_Req is due in cycle ``w + 2 + k * PDLY_INTERVAL`` (``k = 1, 2, ...``) after the enable is written in access
+  cycle ``w``. It does not start while the responder splits a stamp, so that a response and its follow-up are never
+  held up by a request, but it takes precedence in the cycle between two responses. A request that is still waiting
+  when the next one falls due is sent once.
+
+When nothing else is in the way, a one-step Pdelay_Resp is therefore ready to go in cycle ``L + E + 5`` of its
+request, a two-step one in ``L + E + 41``, a Pdelay_Resp_Follow_Up 39 cycles after ``F`` of its Pdelay_Resp, which is
+at most 20 cycles after the Pdelay_Resp's last beat appears on ``mac_tx``, and a Pdelay_Req in cycle
+``w + 5 + k * PDLY_INTERVAL``. None of these wait for another port or for the measurement arithmetic. The longest wait
+for a response comes from an earlier request in the queue. For example, with the two-step responder, UDP frames, a
+MAC that grants every slot and no fabric frames, a Pdelay_Req whose record arrives in cycle ``R = L + E``, one cycle
+after that of an earlier request, has its Pdelay_Resp ready to go in cycle ``R + 147``, whether or not a Pdelay_Req
+of the port's own goes between the two responses.
+
+Completed exchanges go to one arithmetic engine that all ports share. A port holds one completed exchange for it, and
+the engine takes one exchange at a time, the ports in round-robin order, from the cycle after the exchange completed.
+A job takes 63 cycles from one take to the next, or 143 when the exchange ends a neighborRateRatio window and a ratio
+is computed, and 2 cycles less when the sample is the first after reset or after the requester is enabled, or is
+discarded. ``MEAN_LINK_DELAY`` reads the new meanLinkDelay from 62 cycles after the take (60 for a first sample), and
+``NRR`` reads a new ratio from 143 cycles after it (141 for a first or discarded sample). An exchange waits at most
+for the job in progress and one job of every other port, so it is taken at most 8 * 143 = 1,144 cycles after it
+completed. ``MEAN_LINK_DELAY`` reads its result at most 1,206 cycles and ``NRR`` at most 1,287 cycles after cycle
+``L + E`` of its last message. For example, when all eight ports complete exchanges that end ratio windows in one
+cycle ``C`` while the engine is idle, and none of them is a first sample, the engine takes them in cycles ``C + 1``,
+``C + 144``, ..., ``C + 1,002``, and the last port's ``NRR`` reads its new ratio from cycle ``C + 1,145``.
+
+An exchange that completes while the port's previous exchange still waits for the engine is lost and advances
+``pdly_evt_overflow``. No exchange is lost while the exchanges of each port complete at least 1,144 cycles apart.
+For example, with the requester enabled on all eight ports at a ``PDLY_INTERVAL`` of 200 cycles and neighbors that
+answer every request at once with a one-step Pdelay_Resp, the engine needs 8 * 63 = 504 cycles for one job of each
+port, and exchanges are lost on every port.
+
 Servo
 -----
 
@@ -1187,7 +1243,7 @@ the global counters are unmapped. A counter may advance by more than one in a cy
      - each response, request or sample the peer-delay rules discard
    * - 23
      - ``pdly_evt_overflow``
-     - each Pdelay record lost because the peer-delay unit was busy
+     - each completed exchange lost because the port's previous one still waited for the arithmetic
 
 .. list-table::
    :header-rows: 1
