@@ -779,6 +779,32 @@ Each domain queues up to two pairs for the arithmetic, which takes a few hundred
 lost while each domain's pairs are at least 1,400 cycles apart. A pair that finds its domain's queue full is lost
 and advances ``servo_evt_overflow``.
 
+Timing
+~~~~~~
+
+A pair is formed from the record of the message that completes it, the one-step Sync or the Follow_Up, which arrives
+``E`` cycles after that message's last beat on ``mac_rx`` in cycle ``L``, with ``E`` as under peer delay. The engine
+takes the pair in cycle ``L + E + 2`` when it is idle, and otherwise after the pairs ahead of it, one pair at a time
+with the domains in round-robin order.
+
+When the engine takes a pair of the slave domain in cycle ``g`` and the pair is accepted, the new frequency word is in
+force (``PHC_FREQ(m)`` of the clock equation) from cycle::
+
+   g + 62 + 36 * c + 134 * r
+
+``c`` counts the threshold comparisons made for the pair: one when ``SERVO_STEP_THRESHOLD`` is not 0, and one more
+when the outlier rule is checked, that is, when ``SERVO_OUTLIER`` is not 0, the loop has accepted a sample since its
+start and fewer than ``SERVO_OUTLIER_RUN`` samples in a row were rejected. ``r`` is 1 when the pair ends a rate-ratio
+window and 0 otherwise. A pair that ends a window with ``t1 - t1a`` not positive takes 28 cycles instead of 134. With
+an idle engine the word is therefore in force from cycle ``L + E + 64 + 36 * c + 134 * r``. For example, a one-step
+Sync whose last beat is in cycle 1,000 on a port that started it on lane 0, with both thresholds set, an accepted
+sample before it and no rate window ending, sets the word in force from cycle 1,140, and the PHC's published time
+shows it from cycle 1,141 + ``RL``.
+
+A pair taken earlier holds the engine until the cycle in which it can take the next one. A pair of another domain
+holds it for 23 cycles, or 157 when it ends that domain's rate-ratio window (51 with ``t1 - t1a`` not positive), and
+an accepted pair of the slave domain until the cycle in which its frequency word comes into force.
+
 Registers
 ---------
 
@@ -1342,3 +1368,9 @@ Where requests meet
      - the generated frame goes first, at the next frame boundary
    * - A measurement and a read of its register in one cycle
      - the read returns the value before the measurement
+   * - Exchanges of several ports completing in one cycle
+     - the arithmetic engine takes them one at a time, starting with the first port after the one it took last, in
+       rising port order and round again; the values do not depend on the order
+   * - A Pdelay_Req falling due while its port prepares a response
+     - the response and its Pdelay_Resp_Follow_Up go first, and the request goes in the cycle between two responses,
+       as stated under "Timing" of peer delay
