@@ -1,7 +1,7 @@
 // Peer delay for all ports. Each port judges its Pdelay records as they arrive, answers
-// requests, times its own requests and builds its frames; one shared engine turns completed
-// exchanges into meanLinkDelay and neighborRateRatio and splits the stamps that two-step
-// responses carry into seconds and nanoseconds. Every stamp here is an FRT stamp.
+// requests, splits the stamps of its two-step responses, times its own requests and builds its
+// frames; one shared engine turns completed exchanges into meanLinkDelay and neighborRateRatio.
+// Every stamp here is an FRT stamp.
 
 module gi_pdly
   import gi_pkg::*;
@@ -63,11 +63,6 @@ module gi_pdly
   logic [NumPorts-1:0] sample_req;
   gi_pdly_sample_t [NumPorts-1:0] sample;
   logic [NumPorts-1:0] sample_take;
-  logic [NumPorts-1:0] split_req;
-  logic [NumPorts-1:0][FrtW-1:0] split_stamp;
-  logic [NumPorts-1:0] split_take;
-  logic [NumPorts-1:0] split_done;
-  gi_pdly_split_t split_result;
   logic [NumPorts-1:0] restart;
   logic [NumPorts-1:0] engine_discard;
   logic [NumPorts-1:0] engine_exchange;
@@ -95,11 +90,6 @@ module gi_pdly
       .sample_req     (sample_req[port]),
       .sample         (sample[port]),
       .sample_take    (sample_take[port]),
-      .split_req      (split_req[port]),
-      .split_stamp    (split_stamp[port]),
-      .split_take     (split_take[port]),
-      .split_done     (split_done[port]),
-      .split_result   (split_result),
       .restart        (restart[port]),
       .engine_discard (engine_discard[port]),
       .engine_exchange(engine_exchange[port]),
@@ -109,21 +99,16 @@ module gi_pdly
 
   // Shared arithmetic
   gi_pdly_engine u_engine (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .port_cfg    (cfg.port),
-    .sample_req  (sample_req),
-    .sample      (sample),
-    .sample_take (sample_take),
-    .split_req   (split_req),
-    .split_stamp (split_stamp),
-    .split_take  (split_take),
-    .split_done  (split_done),
-    .split_result(split_result),
-    .restart     (restart),
-    .status      (status),
-    .discard     (engine_discard),
-    .exchange    (engine_exchange)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .port_cfg   (cfg.port),
+    .sample_req (sample_req),
+    .sample     (sample),
+    .sample_take(sample_take),
+    .restart    (restart),
+    .status     (status),
+    .discard    (engine_discard),
+    .exchange   (engine_exchange)
   );
 
   // Configuration this unit has no use for

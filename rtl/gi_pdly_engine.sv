@@ -1,7 +1,8 @@
-// Shared arithmetic of peer delay. Ports hand in completed exchanges and stamps to split, and
-// a round-robin picks one job at a time. A job runs as a short sequence over a 72-bit
-// accumulator that adds 24 bits a cycle, the digit-serial multiplier and the divider, and it
-// ends by writing the port's meanLinkDelay, neighborRateRatio or ratio window.
+// Shared arithmetic of peer delay. Ports hand in completed exchanges, and a round-robin picks
+// one at a time. A job runs as a fixed sequence over a 72-bit accumulator that adds 24 bits a
+// cycle, the digit-serial multiplier and the divider, and it ends by writing the port's
+// meanLinkDelay, neighborRateRatio or ratio window. A job takes 63 cycles from its grant to the
+// next grant, or 143 when it closes a ratio window.
 
 module gi_pdly_engine
   import gi_pkg::*;
@@ -15,11 +16,6 @@ module gi_pdly_engine
   input  logic            [NumPorts-1:0]       sample_req,
   input  gi_pdly_sample_t [NumPorts-1:0]       sample,
   output logic            [NumPorts-1:0]       sample_take,
-  input  logic            [NumPorts-1:0]       split_req,
-  input  logic            [NumPorts-1:0][FrtW-1:0] split_stamp,
-  output logic            [NumPorts-1:0]       split_take,
-  output logic            [NumPorts-1:0]       split_done,
-  output gi_pdly_split_t                       split_result,
 
   // Measurements
   input  logic            [NumPorts-1:0]       restart,
@@ -38,7 +34,6 @@ module gi_pdly_engine
   localparam int unsigned MulDigits = 6;
   localparam int unsigned MulW = DigitW * MulDigits;
   localparam int unsigned MulCountW = $clog2(MulDigits + 1);
-  localparam int unsigned JobW = 2 * NumPorts;
   localparam int unsigned IntervalLimitW = 40;
   localparam int unsigned SecDiffW = 21;
   localparam int unsigned NsDiffW = NsW + 1;
@@ -47,6 +42,7 @@ module gi_pdly_engine
   localparam int unsigned RatioSpanW = 65;
   localparam int unsigned RatioNumW = RatioSpanW + RrFracW;
   localparam int unsigned SampleW = LinkDelayW + 1;
+  localparam int unsigned JobCycleLimit = 142;
 
   typedef enum logic [4:0] {
     EngIdle,
@@ -70,24 +66,21 @@ module gi_pdly_engine
     EngRatioCfAnchor,
     EngRatioT4,
     EngRatioDivide,
-    EngRatioDone,
-    EngSplitSec,
-    EngSplitNs
+    EngRatioDone
   } eng_state_e;
 
   eng_state_e state_q;
   logic phase_q;
 
   // Job selection
-  logic [JobW-1:0] arb_req;
-  logic [JobW-1:0] grant;
+  logic [NumPorts-1:0] arb_req;
+  logic [NumPorts-1:0] grant;
   logic [PortW-1:0] grant_port;
-  logic grant_split;
 
-  assign arb_req = (state_q == EngIdle) ? {split_req, sample_req} : '0;
+  assign arb_req = (state_q == EngIdle) ? sample_req : '0;
 
   gi_rr_arb #(
-    .Width(JobW)
+    .Width(NumPorts)
   ) u_arb (
     .clk  (clk),
     .rst_n(rst_n),
@@ -95,14 +88,12 @@ module gi_pdly_engine
     .grant(grant)
   );
 
-  assign sample_take = grant[NumPorts-1:0];
-  assign split_take  = grant[JobW-1:NumPorts];
-  assign grant_split = |split_take;
+  assign sample_take = grant;
 
   always_comb begin
     grant_port = '0;
     for (int port = 0; port < NumPorts; port++) begin
-      if (sample_take[port] || split_take[port]) begin
+      if (grant[port]) begin
         grant_port = PortW'(port);
       end
     end
@@ -117,7 +108,6 @@ module gi_pdly_engine
   // Job registers
   logic [PortW-1:0] job_port_q;
   gi_pdly_sample_t job_q;
-  logic [FrtW-1:TsFracW] stamp_q;
   logic [RrW-1:0] nrr_in_q;
   logic [LinkDelayW-1:0] mean_in_q;
   logic first_in_q;
@@ -142,7 +132,6 @@ module gi_pdly_engine
   always_ff @(posedge clk) begin
     if (|grant) begin
       job_q                 <= sample[grant_port];
-      stamp_q               <= split_stamp[grant_port][FrtW-1:TsFracW];
       nrr_in_q              <= read_nrr;
       mean_in_q             <= read_mean;
       first_in_q            <= read_first;
@@ -208,7 +197,6 @@ module gi_pdly_engine
   logic [SampleW-1:0] shifted_q;
   logic ratio_ok_q;
   logic [RrW-1:0] ratio_q;
-  logic [SplitSecW-1:0] split_sec_q;
 
   always_comb begin
     alu_x = '0;
@@ -316,24 +304,11 @@ module gi_pdly_engine
         mul_a_digits = digits(SecDiffW);
         mul_b_digits = digits(SplitNsW);
       end
-      EngSplitSec: begin
-        mul_a = MulW'(stamp_q);
-        mul_b = MulW'(Recip);
-        mul_a_digits = digits(FrtW - TsFracW);
-        mul_b_digits = digits(RecipW);
-      end
-      EngSplitNs: begin
-        mul_a = MulW'(split_sec_q);
-        mul_b = MulW'(Billion);
-        mul_a_digits = digits(SplitSecW);
-        mul_b_digits = digits(SplitNsW);
-      end
       default: ;
     endcase
   end
 
-  assign mul_start = !phase_q && ((state_q == EngLinkScale) || (state_q == EngLinkSecNs) || (state_q == EngRatioSecNs)
-                                  || (state_q == EngSplitSec) || (state_q == EngSplitNs));
+  assign mul_start = !phase_q && ((state_q == EngLinkScale) || (state_q == EngLinkSecNs) || (state_q == EngRatioSecNs));
 
   gi_pdly_mul #(
     .DigitW(DigitW),
@@ -417,20 +392,18 @@ module gi_pdly_engine
         EngIdle: begin
           phase_q <= 1'b0;
           if (|grant) begin
-            state_q <= grant_split ? EngSplitSec : EngLinkA;
+            state_q <= EngLinkA;
           end
         end
 
-        EngLinkScale, EngLinkSecNs, EngRatioSecNs, EngSplitSec, EngSplitNs: begin
+        EngLinkScale, EngLinkSecNs, EngRatioSecNs: begin
           phase_q <= 1'b1;
           if (mul_done) begin
             phase_q <= 1'b0;
             case (state_q)
-              EngLinkScale:  state_q <= EngLinkSecNs;
-              EngLinkSecNs:  state_q <= EngLinkTurn;
-              EngRatioSecNs: state_q <= EngRatioT3;
-              EngSplitSec:   state_q <= EngSplitNs;
-              default:       state_q <= EngIdle;
+              EngLinkScale: state_q <= EngLinkSecNs;
+              EngLinkSecNs: state_q <= EngLinkTurn;
+              default:      state_q <= EngRatioT3;
             endcase
           end
         end
@@ -539,7 +512,6 @@ module gi_pdly_engine
       case (state_q)
         EngLinkScale: scaled_q <= mul_product[RrFracW+:ScaledW];
         EngLinkSecNs, EngRatioSecNs: turn_q <= mul_product[TurnW-1:0];
-        EngSplitSec: split_sec_q <= mul_product[RecipShift+:SplitSecW];
         default: ;
       endcase
     end
@@ -558,11 +530,6 @@ module gi_pdly_engine
         ratio_ok_q <= ratio_in_range;
         ratio_q    <= div_quotient;
       end
-    end
-
-    if (state_q == EngSplitNs && mul_done) begin
-      split_result.sec <= split_sec_q;
-      split_result.ns  <= stamp_q[TsFracW+:SplitNsW] - mul_product[SplitNsW-1:0];
     end
   end
 
@@ -641,14 +608,12 @@ module gi_pdly_engine
   // Event pulses of the port whose job runs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      discard    <= '0;
-      exchange   <= '0;
-      split_done <= '0;
+      discard  <= '0;
+      exchange <= '0;
     end else begin
       for (int port = 0; port < NumPorts; port++) begin
-        discard[port]    <= discard_now && job_port_q == PortW'(port);
-        exchange[port]   <= exchange_now && job_port_q == PortW'(port);
-        split_done[port] <= (state_q == EngSplitNs) && mul_done && job_port_q == PortW'(port);
+        discard[port]  <= discard_now && job_port_q == PortW'(port);
+        exchange[port] <= exchange_now && job_port_q == PortW'(port);
       end
     end
   end
@@ -656,7 +621,7 @@ module gi_pdly_engine
   // Outputs this unit has no use for
   logic unused_signals;
 
-  assign unused_signals = ^{port_cfg, mul_busy, div_busy, div_remainder, mul_product[2*MulW-1:RecipShift+SplitSecW], shifted_q[SampleW-1]};
+  assign unused_signals = ^{port_cfg, mul_busy, div_busy, div_remainder, mul_product[2*MulW-1:RrFracW+ScaledW], shifted_q[SampleW-1]};
 
 `ifndef SYNTHESIS
   a_grant_only_idle :
@@ -678,11 +643,8 @@ module gi_pdly_engine
                    |-> (mean_value >= mean_in_q && mean_value <= sample_d)
                     || (mean_value <= mean_in_q && mean_value >= sample_d));
 
-  a_split_ns_below_second :
-  assert property (@(posedge clk) disable iff (!rst_n) |split_done |-> split_result.ns < Billion);
-
   a_job_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) state_q != EngIdle |-> ##[1:400] state_q == EngIdle);
+  assert property (@(posedge clk) disable iff (!rst_n) state_q != EngIdle |-> ##[1:JobCycleLimit] state_q == EngIdle);
 `endif
 
 endmodule

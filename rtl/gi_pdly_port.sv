@@ -34,11 +34,6 @@ module gi_pdly_port
   output logic                   sample_req,
   output gi_pdly_sample_t        sample,
   input  logic                   sample_take,
-  output logic                   split_req,
-  output logic [     FrtW-1:0]   split_stamp,
-  input  logic                   split_take,
-  input  logic                   split_done,
-  input  gi_pdly_split_t         split_result,
   output logic                   restart,
   input  logic                   engine_discard,
   input  logic                   engine_exchange,
@@ -180,8 +175,11 @@ module gi_pdly_port
   logic start_request;
   logic frame_start;
 
+  // A request waits while a response stamp is split, so a response and its Follow_Up go out at
+  // a fixed distance from the frames they follow
   assign start_response = !frame_busy && ((resp_state_q == RespSend) || (resp_state_q == RespFollowUp));
-  assign start_request = !frame_busy && !start_response && request_pending_q;
+  assign start_request = !frame_busy && !start_response && request_pending_q
+                         && (resp_state_q != RespSplitT2) && (resp_state_q != RespSplitT3);
   assign frame_start = start_response || start_request;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -325,6 +323,9 @@ module gi_pdly_port
   logic [TsFracW:0] follow_up_sum;
   logic [CfW-1:0] follow_up_cf_q;
   gi_pdly_split_t split_q;
+  logic split_take;
+  logic [FrtW-1:0] split_stamp;
+  logic split_done;
 
   assign response_sent = report_response ? report.sent : response_sent_q;
   assign follow_up_ready = (follow_up_chunk_q == ChunkCountW'(CfChunks));
@@ -333,7 +334,7 @@ module gi_pdly_port
                        + ((follow_up_chunk_q == '0) ? {1'b0, t3_q[TsFracW-1:0]} : (TsFracW + 1)'(follow_up_carry_q));
   assign request_pop = frame_done && (((frame_kind_q == FrameResponse) && !(two_step_q && response_sent))
                                       || (frame_kind_q == FrameFollowUp));
-  assign split_req = split_pending_q;
+  assign split_take = split_pending_q;
   assign split_stamp = (resp_state_q == RespSplitT3) ? t3_q : head.t2;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -406,9 +407,6 @@ module gi_pdly_port
     if ((resp_state_q == RespIdle) && !request_empty) begin
       response_cf_q <= cfg.two_step_responder ? -CfW'(head.t2[TsFracW-1:0]) : head.cf;
     end
-    if (split_done) begin
-      split_q <= split_result;
-    end
     if (report_response) begin
       t3_q <= report.stamp;
     end
@@ -427,6 +425,111 @@ module gi_pdly_port
       follow_up_chunk_q <= '0;
     end else if (!follow_up_ready) begin
       follow_up_chunk_q <= follow_up_chunk_q + 1'b1;
+    end
+  end
+
+  // Stamp split. The seconds come from a product with the reciprocal of 10^9 and the nanoseconds
+  // from the stamp less the seconds times 10^9. Each port has its own small multiplier for this,
+  // so a response never waits for another port or for the measurement arithmetic.
+  localparam int unsigned SplitDigitW = 12;
+  localparam int unsigned SplitDigits = 5;
+  localparam int unsigned SplitMulW = SplitDigitW * SplitDigits;
+  localparam int unsigned SplitCountW = $clog2(SplitDigits + 1);
+
+  typedef enum logic [1:0] {
+    SplitIdle,
+    SplitSec,
+    SplitNs
+  } split_state_e;
+
+  split_state_e split_state_q;
+  logic split_started_q;
+  logic [FrtW-1:TsFracW] split_stamp_q;
+  logic [SplitSecW-1:0] split_sec_q;
+  logic split_mul_start;
+  logic [SplitMulW-1:0] split_mul_a;
+  logic [SplitMulW-1:0] split_mul_b;
+  logic [SplitCountW-1:0] split_mul_a_digits;
+  logic [SplitCountW-1:0] split_mul_b_digits;
+  logic split_mul_busy;
+  logic split_mul_done;
+  logic [2*SplitMulW-1:0] split_product;
+
+  function automatic logic [SplitCountW-1:0] split_digits(input int unsigned width);
+    return SplitCountW'((width + SplitDigitW - 1) / SplitDigitW);
+  endfunction
+
+  assign split_mul_start = !split_started_q && (split_state_q != SplitIdle);
+
+  always_comb begin
+    if (split_state_q == SplitNs) begin
+      split_mul_a = SplitMulW'(split_sec_q);
+      split_mul_b = SplitMulW'(Billion);
+      split_mul_a_digits = split_digits(SplitSecW);
+      split_mul_b_digits = split_digits(SplitNsW);
+    end else begin
+      split_mul_a = SplitMulW'(split_stamp_q);
+      split_mul_b = SplitMulW'(Recip);
+      split_mul_a_digits = split_digits(FrtW - TsFracW);
+      split_mul_b_digits = split_digits(RecipW);
+    end
+  end
+
+  gi_pdly_mul #(
+    .DigitW(SplitDigitW),
+    .Digits(SplitDigits)
+  ) u_split_mul (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .start   (split_mul_start),
+    .a       (split_mul_a),
+    .a_digits(split_mul_a_digits),
+    .b       (split_mul_b),
+    .b_digits(split_mul_b_digits),
+    .busy    (split_mul_busy),
+    .done    (split_mul_done),
+    .product (split_product)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_state_q   <= SplitIdle;
+      split_started_q <= 1'b0;
+      split_done      <= 1'b0;
+    end else begin
+      split_done <= (split_state_q == SplitNs) && split_mul_done;
+      split_started_q <= (split_state_q != SplitIdle) && !split_mul_done;
+      case (split_state_q)
+        SplitIdle: begin
+          if (split_take) begin
+            split_state_q <= SplitSec;
+          end
+        end
+        SplitSec: begin
+          if (split_mul_done) begin
+            split_state_q <= SplitNs;
+          end
+        end
+        SplitNs: begin
+          if (split_mul_done) begin
+            split_state_q <= SplitIdle;
+          end
+        end
+        default: split_state_q <= SplitIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (split_take) begin
+      split_stamp_q <= split_stamp[FrtW-1:TsFracW];
+    end
+    if (split_state_q == SplitSec && split_mul_done) begin
+      split_sec_q <= split_product[RecipShift+:SplitSecW];
+    end
+    if (split_state_q == SplitNs && split_mul_done) begin
+      split_q.sec <= split_sec_q;
+      split_q.ns  <= split_stamp_q[TsFracW+:SplitNsW] - split_product[SplitNsW-1:0];
     end
   end
 
@@ -530,12 +633,22 @@ module gi_pdly_port
     evt.domain_known,
     evt.domain_idx,
     evt.phc_stamp,
-    request_count
+    request_count,
+    split_mul_busy,
+    split_product[2*SplitMulW-1:RecipShift+SplitSecW],
+    split_product[RecipShift-1:SplitNsW],
+    split_stamp[TsFracW-1:0]
   };
 
 `ifndef SYNTHESIS
-  a_split_handshake :
-  assert property (@(posedge clk) disable iff (!rst_n) split_take |-> split_req);
+  a_split_free_at_take :
+  assert property (@(posedge clk) disable iff (!rst_n) split_take |-> split_state_q == SplitIdle);
+
+  a_split_mul_free :
+  assert property (@(posedge clk) disable iff (!rst_n) split_mul_start |-> !split_mul_busy);
+
+  a_split_ns_below_second :
+  assert property (@(posedge clk) disable iff (!rst_n) split_done |-> split_q.ns < Billion);
 
   a_split_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
