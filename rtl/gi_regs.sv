@@ -529,7 +529,8 @@ module gi_regs
     end
   end
 
-  // Captures, each with a snapshot taken by the read of its seconds
+  // Captures, each with a snapshot taken by the read of its seconds. A read of these registers is
+  // never refused, so the snapshot skips the error decode, which is on the counters' critical path.
   for (genvar i = 0; i < 2; i++) begin : g_capture
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -542,7 +543,7 @@ module gi_regs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         capture_snap[i] <= '0;
-      end else if (read_ok && (reg_sel == RegCapSecLo) && (capture_index == 1'(i))) begin
+      end else if (access && !request.write && (reg_sel == RegCapSecLo) && (capture_index == 1'(i))) begin
         capture_snap[i] <= capture[i];
       end
     end
