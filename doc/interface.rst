@@ -1340,7 +1340,7 @@ Where requests meet
      - the read returns the previous capture, and a read of ``CAPn_SEC_LO`` copies the previous capture into the
        snapshot
    * - A capture between the read of ``CAPn_SEC_LO`` and the reads of the other three words
-     - the other words return the snapshot, so all four words give the earlier capture; the next read of
+     - the other words return the snapshot, so all four words give the earlier capture, and the next read of
        ``CAPn_SEC_LO`` returns the new one
    * - A ``link_up`` change and a read of ``STATUS``
      - the read returns the synchronized value held in its access cycle
