@@ -18,6 +18,7 @@ from traffic import setup_domains
 
 # Stimulus starts this many cycles after the trial's configuration writes
 LEAD = 24
+CAPTURE_RISE = 10
 SLAVE_PORT = 2
 SLAVE_INDEX = 1
 SLAVE_NUMBER = 24
@@ -259,7 +260,10 @@ async def receive_and_transmit_errors(dut):
 
 @cocotb.test()
 async def clock_sources(dut):
-    """pps from a second boundary, captures from pin edges; the capture bit and CAPn change in one cycle."""
+    """pps from a second boundary, captures from pin edges; the capture bit and CAPn change in one cycle.
+
+    CAPn_SEC_LO is the word read live, so every capture edge follows a one-second step to make it differ.
+    """
 
     async def body(env):
         irq = Irq(env)
@@ -274,10 +278,16 @@ async def clock_sources(dut):
         if trial is None or trial.rise != rise + 2:
             env.error(f"pps_out rose in {rise}, irq in {trial.rise if trial else None}, expected {rise + 2}")
 
+        await env.write(regs.PHC_STEP_SEC_LO, 1)
+        await env.write(regs.PHC_STEP_SEC_HI, 0)
+        await env.write(regs.PHC_STEP_NS, 0)
         for pin in (0, 1):
             async def edge(start, pin=pin):
+                await env.write(regs.PHC_CMD, 1)
+
+                # The pin rises after the step has reached the published time
                 async def drive():
-                    await env.wait_cycles(start - env.cycle - 1)
+                    await env.wait_cycles(start + CAPTURE_RISE - env.cycle - 1)
                     await FallingEdge(env.dut.clk)
                     await Timer(1, "ps")
                     env.captures |= 1 << pin
@@ -288,7 +298,7 @@ async def clock_sources(dut):
 
                 cocotb.start_soon(drive())
 
-            await irq.source(f"capture{pin}", regs.INT_CAPTURE[pin], regs.CAP_BASE[pin] + 8, edge, 60, True)
+            await irq.source(f"capture{pin}", regs.INT_CAPTURE[pin], regs.CAP_BASE[pin], edge, 60, True)
         irq.report(["pps", "capture0", "capture1"])
 
     await run(dut, body, 1802, 30_000)

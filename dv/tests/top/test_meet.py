@@ -62,7 +62,7 @@ def capture_words(env, pin, cycle):
 
 @cocotb.test()
 async def capture_between_words(dut):
-    """A capture lands between two of the four reads of its registers; the words read after it give the new stamp."""
+    """A capture lands between two of the four reads of its registers; all four give the stamp the first read saw."""
 
     async def body(env):
         rng = env.rng
@@ -108,7 +108,8 @@ async def capture_between_words(dut):
                         continue
                     seen = [value for value, _, _ in results]
                     cycles = [cycle for _, _, cycle in results]
-                    want = [old[i] if cycles[i] < lands else new[i] for i in range(CAPTURE_WORDS)]
+                    # The read of SEC_LO takes the snapshot that the other three words return
+                    want = list(old if cycles[0] < lands else new)
                     if [cycle >= lands for cycle in cycles] != [i >= boundary for i in range(CAPTURE_WORDS)]:
                         env.error(f"capture {pin}: reads in cycles {cycles} do not straddle the landing in {lands} at word {boundary}")
                     if seen != want:
@@ -116,6 +117,9 @@ async def capture_between_words(dut):
                             f"capture {pin} of cycle {rose}, landing in {lands}: words read in {cycles} are "
                             f"{[hex(w) for w in seen]}, expected {[hex(w) for w in want]}"
                         )
+                    again = [await env.read(base + 4 * i) for i in range(CAPTURE_WORDS)]
+                    if again != new:
+                        env.error(f"capture {pin} of cycle {rose}: words read afterwards are {[hex(w) for w in again]}")
                     placed.append((pin, boundary, exact))
                     old = new
         env.log.info("capture landings between words (pin, word, side): %s", placed)
