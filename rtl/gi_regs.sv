@@ -593,7 +593,12 @@ module gi_regs
     );
   end
 
-  // Counters
+  // Counters. Every full-word write to a counter address is accepted, so the clear needs none of
+  // the general error decode, which would put the address decode twice on the path to every counter.
+  logic counter_clear;
+
+  assign counter_clear = access && request.write && (request.strb == '1);
+
   gi_regs_counters #(
     .AddrW(AddrW)
   ) u_counters (
@@ -612,7 +617,7 @@ module gi_regs
     .trk_event   (trk_event),
     .servo_event (servo_event),
     .addr        (request.addr),
-    .clear       (write_ok),
+    .clear       (counter_clear),
     .hit         (counter_hit),
     .read_data   (counter_data)
   );
@@ -622,6 +627,9 @@ module gi_regs
     assert (AddrW >= 12)
     else $fatal(1, "gi_regs needs AddrW >= 12");
   end
+
+  a_counter_clear_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) counter_clear && counter_hit |-> write_ok);
 
   // Each check below looks one cycle back, so it starts only once a cycle out of reset has passed
   logic past_valid;
