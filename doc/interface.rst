@@ -656,6 +656,62 @@ exchange whose responder sourcePortIdentity differs from the anchor's restarts t
 Until a ratio is measured, ``nRR`` is exactly 1.0 (2^40). The new ``nRR`` applies to samples of later exchanges. The
 meanLinkDelay, its valid bit and ``nRR`` read in ``MEAN_LINK_DELAY`` and ``NRR``.
 
+Timing
+~~~~~~
+
+The record of a received Pdelay message reaches the peer-delay logic ``E`` cycles after the last beat of its frame on
+``mac_rx`` (cycle ``L``). ``E`` is 4, or 3 for a frame that started on lane 4 and whose last beat holds 4 bytes or
+fewer, because the realignment then adds no beat. An exchange completes in cycle ``L + E`` of the message that
+completes it.
+
+Each port builds its generated frames one at a time. A frame that the port starts to build in cycle ``b`` is ready to
+go in cycle ``b + 3``, and its first beat is taken in the cycle after that, which is the cycle ``a`` of the transmit
+rules, when no other frame is in progress or waiting on the port's transmit path. Otherwise it is taken at the next
+frame boundary. The builder is free again from the cycle after the frame has been taken whole and its egress stamp
+reported. That cycle ``F`` lies at least 19 cycles before the frame's last beat appears on ``mac_tx``. When the MAC
+grants every slot from cycle ``a + 1`` on and the wire is free, ``F = a + n``, where ``n`` is the number of beats of
+the frame (9 over Layer 2 and 13 over UDP), and the last beat appears on ``mac_tx`` in cycle ``F + 19``.
+
+A port starts a frame in the first cycle in which its builder is free and the frame is due, in this order:
+
+* A Pdelay_Resp is due in cycle ``L + E + 2`` of its Pdelay_Req with the one-step responder, and in cycle
+  ``L + E + 38`` with the two-step responder, which splits ``t2`` into seconds and nanoseconds first. A Pdelay_Resp
+  whose request waited in the queue is due 1 cycle after ``F`` of the last frame of the previous response, or 37
+  cycles after it with the two-step responder.
+* A Pdelay_Resp_Follow_Up is due 36 cycles after the builder is free from its Pdelay_Resp, while ``t3`` is split.
+  Nothing else starts in between.
+* A Pdelay_Req is due in cycle ``w + 2 + k * PDLY_INTERVAL`` (``k = 1, 2, ...``) after the enable is written in access
+  cycle ``w``. It does not start while the responder splits a stamp, so that a response and its follow-up are never
+  held up by a request, but it takes precedence in the cycle between two responses. A request that is still waiting
+  when the next one falls due is sent once.
+
+When nothing else is in the way, a one-step Pdelay_Resp is therefore ready to go in cycle ``L + E + 5`` of its
+request, a two-step one in ``L + E + 41``, a Pdelay_Resp_Follow_Up 39 cycles after ``F`` of its Pdelay_Resp, which is
+at most 20 cycles after the Pdelay_Resp's last beat appears on ``mac_tx``, and a Pdelay_Req in cycle
+``w + 5 + k * PDLY_INTERVAL``. None of these wait for another port or for the measurement arithmetic. The longest wait
+for a response comes from an earlier request in the queue. For example, with the two-step responder, UDP frames, a
+MAC that grants every slot and no fabric frames, a Pdelay_Req whose record arrives in cycle ``R = L + E``, one cycle
+after that of an earlier request, has its Pdelay_Resp ready to go in cycle ``R + 147``, whether or not a Pdelay_Req
+of the port's own goes between the two responses.
+
+Completed exchanges go to one arithmetic engine that all ports share. A port holds one completed exchange for it, and
+the engine takes one exchange at a time, the ports in round-robin order, from the cycle after the exchange completed.
+A job takes 63 cycles from one take to the next, or 143 when the exchange ends a neighborRateRatio window and a ratio
+is computed, and 2 cycles less when the sample is the first after reset or after the requester is enabled, or is
+discarded. ``MEAN_LINK_DELAY`` reads the new meanLinkDelay from 62 cycles after the take (60 for a first sample), and
+``NRR`` reads a new ratio from 143 cycles after it (141 for a first or discarded sample). An exchange waits at most
+for the job in progress and one job of every other port, so it is taken at most 8 * 143 = 1,144 cycles after it
+completed. ``MEAN_LINK_DELAY`` reads its result at most 1,206 cycles and ``NRR`` at most 1,287 cycles after cycle
+``L + E`` of its last message. For example, when all eight ports complete exchanges that end ratio windows in one
+cycle ``C`` while the engine is idle, and none of them is a first sample, the engine takes them in cycles ``C + 1``,
+``C + 144``, ..., ``C + 1,002``, and the last port's ``NRR`` reads its new ratio from cycle ``C + 1,145``.
+
+An exchange that completes while the port's previous exchange still waits for the engine is lost and advances
+``pdly_evt_overflow``. No exchange is lost while the exchanges of each port complete at least 1,144 cycles apart.
+For example, with the requester enabled on all eight ports at a ``PDLY_INTERVAL`` of 200 cycles and neighbors that
+answer every request at once with a one-step Pdelay_Resp, the engine needs 8 * 63 = 504 cycles for one job of each
+port, and exchanges are lost on every port.
+
 Servo
 -----
 
@@ -722,6 +778,32 @@ disabled. ``SERVO_OFFSET`` reads the offset of the last pair that passed the epo
 Each domain queues up to two pairs for the arithmetic, which takes a few hundred cycles per pair at most. No pair is
 lost while each domain's pairs are at least 1,400 cycles apart. A pair that finds its domain's queue full is lost
 and advances ``servo_evt_overflow``.
+
+Timing
+~~~~~~
+
+A pair is formed from the record of the message that completes it, the one-step Sync or the Follow_Up, which arrives
+``E`` cycles after that message's last beat on ``mac_rx`` in cycle ``L``, with ``E`` as under peer delay. The engine
+takes the pair in cycle ``L + E + 2`` when it is idle, and otherwise after the pairs ahead of it, one pair at a time
+with the domains in round-robin order.
+
+When the engine takes a pair of the slave domain in cycle ``g`` and the pair is accepted, the new frequency word is in
+force (``PHC_FREQ(m)`` of the clock equation) from cycle::
+
+   g + 62 + 36 * c + 134 * r
+
+``c`` counts the threshold comparisons made for the pair: one when ``SERVO_STEP_THRESHOLD`` is not 0, and one more
+when the outlier rule is checked, that is, when ``SERVO_OUTLIER`` is not 0, the loop has accepted a sample since its
+start and fewer than ``SERVO_OUTLIER_RUN`` samples in a row were rejected. ``r`` is 1 when the pair ends a rate-ratio
+window and 0 otherwise. A pair that ends a window with ``t1 - t1a`` not positive takes 28 cycles instead of 134. With
+an idle engine the word is therefore in force from cycle ``L + E + 64 + 36 * c + 134 * r``. For example, a one-step
+Sync whose last beat is in cycle 1,000 on a port that started it on lane 0, with both thresholds set, an accepted
+sample before it and no rate window ending, sets the word in force from cycle 1,140, and the PHC's published time
+shows it from cycle 1,141 + ``RL``.
+
+A pair taken earlier holds the engine until the cycle in which it can take the next one. A pair of another domain
+holds it for 23 cycles, or 157 when it ends that domain's rate-ratio window (51 with ``t1 - t1a`` not positive), and
+an accepted pair of the slave domain until the cycle in which its frequency word comes into force.
 
 Registers
 ---------
@@ -833,12 +915,13 @@ of unmapped addresses return 0.
      - ``CAP0_SEC_LO``, ``CAP0_SEC_HI``, ``CAP0_NS``, ``CAP0_FRAC``
      - RO
      - 0
-     - capture 0 stamp, laid out as the snapshot, fraction in [15:0]
+     - capture 0 stamp, laid out as the time snapshot, fraction in [15:0]; reading ``CAP0_SEC_LO`` takes the
+       capture's snapshot
    * - 0x070 to 0x07C
      - ``CAP1_*``
      - RO
      - 0
-     - capture 1 stamp
+     - capture 1 stamp, with a snapshot of its own
    * - 0x080
      - ``INT_STATUS``
      - W1C
@@ -1030,8 +1113,11 @@ snapshot, and returns the snapshot seconds. The other snapshot registers return 
 ``PHC_TIME_SEC_LO`` followed by the other words gives one consistent time. The snapshot FRT stamp of access cycle
 ``n`` is ``S(n)``.
 
-The capture registers have no snapshot. Software that can see captures in quick succession clears
-``INT_STATUS.capture0``, reads the four words, and reads them again if the bit has been set in the meantime.
+Each capture has a snapshot of its own that works the same way. Reading ``CAPn_SEC_LO`` returns the seconds of the
+stamp that ``CAPn`` holds in the access cycle and copies that whole stamp into the snapshot of capture ``n``.
+``CAPn_SEC_HI``, ``CAPn_NS`` and ``CAPn_FRAC`` return that snapshot. A read of ``CAPn_SEC_LO`` followed by the other
+three words therefore gives one stamp, even when a new capture lands between the reads. The snapshot is 0 after reset,
+and it changes only when ``CAPn_SEC_LO`` is read.
 
 ``STATUS`` shows ``link_up`` through the same synchronizer as the egress path. A change of ``link_up[p]`` first
 present in cycle ``k`` reads from access cycle ``k + 2``, or ``k + 3`` when the change meets the clock edge that ends
@@ -1042,7 +1128,8 @@ the reset reads 1 from cycle 1.
 of delay, so ``irq`` is high in cycle ``n`` when ``INT_STATUS`` and ``INT_ENABLE`` held a common bit in cycle
 ``n - 1``.
 
-``INT_STATUS.capture<n>`` reads 1 from the first cycle in which ``CAPn`` holds the new stamp. The bits from 4 up are
+``INT_STATUS.capture<n>`` reads 1 from the first cycle in which ``CAPn`` holds the new stamp, which is the first
+access cycle in which a read of ``CAPn_SEC_LO`` takes the new stamp into the snapshot. The bits from 4 up are
 set by the events that advance the named counters, saturated or not. Such a bit reads 1 from the cycle in which the
 counter would first read its new value. A bit stays set until software writes 1 to it. Bits not in the table read 0
 and ignore writes, in ``INT_STATUS`` and ``INT_ENABLE`` alike. For example, a write of 0xFFFFFFFF to ``INT_ENABLE``
@@ -1182,7 +1269,7 @@ the global counters are unmapped. A counter may advance by more than one in a cy
      - each response, request or sample the peer-delay rules discard
    * - 23
      - ``pdly_evt_overflow``
-     - each Pdelay record lost because the peer-delay unit was busy
+     - each completed exchange lost because the port's previous one still waited for the arithmetic
 
 .. list-table::
    :header-rows: 1
@@ -1250,9 +1337,11 @@ Where requests meet
        ``w + 1``
      - the bit stays set
    * - A capture and a read of its registers in one cycle
-     - the read returns the previous capture
-   * - A capture between the reads of the four words of its registers
-     - the words read after it return the new capture
+     - the read returns the previous capture, and a read of ``CAPn_SEC_LO`` copies the previous capture into the
+       snapshot
+   * - A capture between the read of ``CAPn_SEC_LO`` and the reads of the other three words
+     - the other words return the snapshot, so all four words give the earlier capture, and the next read of
+       ``CAPn_SEC_LO`` returns the new one
    * - A ``link_up`` change and a read of ``STATUS``
      - the read returns the synchronized value held in its access cycle
    * - A register write while the measured link delay, a measured rate ratio or the servo's frequency word is in force
@@ -1279,3 +1368,9 @@ Where requests meet
      - the generated frame goes first, at the next frame boundary
    * - A measurement and a read of its register in one cycle
      - the read returns the value before the measurement
+   * - Exchanges of several ports completing in one cycle
+     - the arithmetic engine takes them one at a time, starting with the first port after the one it took last, in
+       rising port order and round again; the values do not depend on the order
+   * - A Pdelay_Req falling due while its port prepares a response
+     - the response and its Pdelay_Resp_Follow_Up go first, and the request goes in the cycle between two responses,
+       as stated under "Timing" of peer delay
