@@ -293,6 +293,96 @@ class Requester:
         return self.mean & 0xFFFF_FFFF, self.nrr & 0xFFFF_FFFF, high
 
 
+# Shared arithmetic for completed exchanges
+
+RECORD_DELAY = 4
+
+
+def record_delay(length: int, lane: int) -> int:
+    """Cycles from a frame's last beat to its record at the peer-delay logic (E)."""
+    last_bytes = (length + lane - 1) % 8 + 1
+    return RECORD_DELAY - 1 if lane == 4 and last_bytes <= 4 else RECORD_DELAY
+
+
+# Cycles from one take to the next, and from a take to the new registers
+JOB_CYCLES = 63
+RATIO_JOB_CYCLES = 143
+SHORT_JOB = 2
+MEAN_AFTER_TAKE = 62
+NRR_AFTER_TAKE = 143
+# pdly_exchanges first shows a sample this many cycles after MEAN_LINK_DELAY does
+COUNTER_AFTER_MEAN = 3
+
+
+@dataclass
+class Job:
+    port: int
+    completed: int
+    cycles: int
+    first: bool
+    accepted: bool
+    ratio: bool
+    take: int | None = None
+
+    @property
+    def mean_cycle(self) -> int:
+        """First cycle in which MEAN_LINK_DELAY reads the sample."""
+        return self.take + MEAN_AFTER_TAKE - (SHORT_JOB if self.first else 0)
+
+    @property
+    def nrr_cycle(self) -> int:
+        """First cycle in which NRR reads a new ratio."""
+        return self.take + NRR_AFTER_TAKE - (SHORT_JOB if self.first or not self.accepted else 0)
+
+
+class Arithmetic:
+    """One engine for the completed exchanges of all ports, taken one at a time in round-robin order.
+
+    A port holds one exchange for it. An exchange that completes while the port's previous one still waits is
+    lost. A take in the cycle of such a completion is not decided by the rules, so it is reported as unsure.
+    """
+
+    def __init__(self, num_ports):
+        self.num_ports = num_ports
+        self.waiting = [None] * num_ports
+        self.free = 0
+        self.pointer = 0
+        self.jobs = []
+
+    def advance(self, until):
+        """Take every waiting exchange whose take falls before cycle until."""
+        while True:
+            waiting = [job for job in self.waiting if job is not None]
+            if not waiting:
+                return
+            take = max(self.free, min(job.completed + 1 for job in waiting))
+            if take >= until:
+                return
+            ready = [job for job in waiting if job.completed + 1 <= take]
+            job = min(ready, key=lambda job: (job.port - self.pointer) % self.num_ports)
+            job.take = take
+            self.free = take + job.cycles
+            self.pointer = (job.port + 1) % self.num_ports
+            self.waiting[job.port] = None
+            self.jobs.append(job)
+
+    def arrives(self, port, cycle) -> str:
+        """An exchange of a port completes in cycle: 'taken' when it will reach the engine, 'lost' or 'unsure'."""
+        self.advance(cycle)
+        previous = self.waiting[port]
+        if previous is None:
+            return "taken"
+        self.advance(cycle + 1)
+        return "unsure" if self.waiting[port] is None else "lost"
+
+    def queue(self, job):
+        self.waiting[job.port] = job
+
+    def job_cycles(self, first, accepted, ratio) -> int:
+        cycles = RATIO_JOB_CYCLES if ratio else JOB_CYCLES
+        return cycles - (SHORT_JOB if first or not accepted else 0)
+
+
 # The engine's peer delay as seen at its ports
 
 # Cycles around a request's first beat in which a mode write may or may not reach it
@@ -315,6 +405,7 @@ class Incoming:
     t3: list | None = None
     response_slot: int | None = None
     done: bool = False
+    record: int | None = None
 
 
 @dataclass
@@ -355,6 +446,8 @@ class PortModel:
         self.latencies = []
         self.read_state = (0, 0)
         self.lagging = []
+        self.jobs = []
+        self.lost = []
 
     # Configuration
 
@@ -391,8 +484,12 @@ class PortModel:
 
     # Frames the engine received
 
-    def received(self, frame: bytes, cycle: int, stamps, beats: int, unsure: bool, error):
-        """A frame of class Ptp or UnknownDomain starts in cycle; stamps are its possible t2 or t4, None without a stamp."""
+    def received(self, frame: bytes, cycle: int, stamps, beats: int, unsure: bool, error, lane=0):
+        """A frame of class Ptp or UnknownDomain starts in cycle; stamps are its possible t2 or t4, None without a stamp.
+
+        Its record reaches the peer-delay logic record_delay cycles after its last beat, taken to follow the first
+        without a gap.
+        """
         parsed = parse(frame)
         if parsed is None:
             return
@@ -409,12 +506,15 @@ class PortModel:
             waiting = sum(1 for entry in self.pending if not entry.done)
             forms = {bool(value & 2) for value in modes if value & 1}
             entry = Incoming(message, parsed.udp, stamps, cycle, forms, unsure or waiting >= 2)
+            entry.record = cycle + beats - 1 + record_delay(len(frame), lane)
             self.pending.append(entry)
             return
-        self.response(parsed, cycle, None if stamps is None else stamps[-1], unsure, error)
+        record = cycle + beats - 1 + record_delay(len(frame), lane)
+        self.response(parsed, cycle, None if stamps is None else stamps[-1], unsure, error, record)
 
-    def response(self, parsed: Parsed, cycle: int, stamp, unsure: bool, error):
+    def response(self, parsed: Parsed, cycle: int, stamp, unsure: bool, error, record=None):
         message = parsed.message
+        record = cycle if record is None else record
         exchange = self.exchange
         if unsure or any(abs(cycle - switch) < MODE_MARGIN for switch in self.switched):
             self.uncertain.add("pdly_discarded")
@@ -433,21 +533,35 @@ class PortModel:
                 exchange.response = (message, stamp)
                 return
             exchange.done = True
-            self.complete(exchange, cycle, stamp, 0, 0, message.cf, 0, False, message.src_port_id)
+            self.complete(exchange, record, stamp, 0, 0, message.cf, 0, False, message.src_port_id)
             return
         if message.msg_type == PDELAY_RESP_FOLLOW_UP and belongs and exchange.response is not None:
             first, t4 = exchange.response
             if first.src_port_id == message.src_port_id:
                 exchange.done = True
-                self.complete(exchange, cycle, t4, first.ts, message.ts, first.cf, message.cf, True, first.src_port_id)
+                self.complete(exchange, record, t4, first.ts, message.ts, first.cf, message.cf, True, first.src_port_id)
                 return
         self.counts["pdly_discarded"] += 1
 
     def complete(self, exchange, cycle, t4, t2, t3, cf_resp, cf_follow_up, two_step, responder):
+        """The exchange completes in cycle, the record of its last message reaching the peer-delay logic then."""
+        arithmetic = self.owner.arithmetic
+        fate = arithmetic.arrives(self.port, cycle)
+        if fate == "unsure":
+            self.uncertain.update(("pdly_evt_overflow", "pdly_exchanges", "pdly_discarded"))
+        if fate == "lost":
+            self.counts["pdly_evt_overflow"] += 1
+            self.lost.append(cycle)
+            return
+        first = self.requester.first
         before = dict(self.requester.counts)
         sample = self.requester.complete(exchange.t1, t4, t2, t3, cf_resp, cf_follow_up, two_step, responder)
         for name, value in self.requester.counts.items():
             self.counts[name] += value - before.get(name, 0)
+        ratio = sample.ratio is not None
+        job = Job(self.port, cycle, arithmetic.job_cycles(first, sample.accepted, ratio), first, sample.accepted, ratio)
+        arithmetic.queue(job)
+        self.jobs.append(job)
         self.exchanges.append((exchange.left, cycle, exchange.seq_id, exchange.t1, t4, t2, t3, cf_resp, cf_follow_up, sample))
 
     # Frames the engine sent
@@ -599,6 +713,7 @@ class PeerDelay:
         self.clock_id = 0
         self.ipv4 = 0
         self.ports = [PortModel(self, port) for port in range(num_ports)]
+        self.arithmetic = Arithmetic(num_ports)
         self.unsure_ports = {}
 
     def write(self, address: int, value: int, cycle: int):

@@ -1256,7 +1256,7 @@ class TopEnv:
         if n - item.tag_cycle <= 15:
             base = frt_stamp(item.tag_cycle) + (item.subns << 8)
             stamps = [(base - latency) & MASK64 for latency in self.latencies(port, "rx", n - 1, n + len(item.beats) + 64)]
-        self.pdelay.ports[port].received(item.frame, n, stamps, len(item.beats), port in self.sb.allow_overflow, self.error)
+        self.pdelay.ports[port].received(item.frame, n, stamps, len(item.beats), port in self.sb.allow_overflow, self.error, item.lane)
 
     def pdelay_sent(self, frame):
         """A frame the engine generated left on a transmit port."""
