@@ -62,7 +62,11 @@ def capture_words(env, pin, cycle):
 
 @cocotb.test()
 async def capture_between_words(dut):
-    """A capture lands between two of the four reads of its registers; the words read after it give the new stamp."""
+    """A capture lands around the reads of the four words of its registers.
+
+    The read of CAPn_SEC_LO takes the snapshot, so the four words give the capture held in its access cycle, and a
+    capture that lands after it shows only at the next read of CAPn_SEC_LO.
+    """
 
     async def body(env):
         rng = env.rng
@@ -71,6 +75,7 @@ async def capture_between_words(dut):
         for pin in (0, 1):
             base = regs.CAP_BASE[pin]
             bit = regs.INT_CAPTURE[pin]
+            addresses = [base + 4 * i for i in range(CAPTURE_WORDS)]
             await env.write(regs.INT_ENABLE, bit)
 
             # The first capture gives the cycle CAPn takes its stamp, counted from the rise of the pin
@@ -83,13 +88,18 @@ async def capture_between_words(dut):
                 env.error(f"capture {pin}: irq never rose")
                 continue
             delay = rise - 1 - rose
-            old = [await env.read(base + 4 * i) for i in range(CAPTURE_WORDS)]
+
+            # Before the first read of CAPn_SEC_LO the other words return the snapshot as the reset left it
+            untaken = [await env.read(address) for address in addresses[1:]]
+            if any(untaken):
+                env.error(f"capture {pin}: words 1 to 3 read {[hex(w) for w in untaken]} before any snapshot, expected 0")
+            old = [await env.read(address) for address in addresses]
             if old != capture_words(env, pin, rose):
                 env.error(f"capture {pin} of cycle {rose}: {[hex(w) for w in old]}")
             env.log.info("capture %d: CAPn holds the stamp %d cycles after the pin rose", pin, delay)
 
-            # The new word k is read in the cycle the stamp lands, or the word before it in the cycle ahead of that
-            for boundary in range(1, CAPTURE_WORDS):
+            # The landing falls just before or just after the read of word k; the reads are 3 cycles apart
+            for boundary in range(CAPTURE_WORDS):
                 for exact in ("before", "after"):
                     # A step between captures makes every word of the new stamp differ from the old one
                     await step(env, rng.randint(1, 1000), rng.randrange(NS_PER_SECOND))
@@ -97,32 +107,36 @@ async def capture_between_words(dut):
                     await env.write(regs.INT_STATUS, regs.INT_MASK)
                     rose = env.cycle + 40
                     lands = rose + delay
-                    start = lands - 1 - 3 * (boundary - 1) if exact == "before" else lands - 3 * boundary
+                    start = lands - 3 * boundary - (0 if exact == "before" else 1)
                     cocotb.start_soon(pulse(env, pin, rose))
-                    results = await burst_at(env.apb, [(base + 4 * i, False, 0, 0xF) for i in range(CAPTURE_WORDS)], start)
+                    results = await burst_at(env.apb, [(address, False, 0, 0xF) for address in addresses], start)
                     await env.wait_cycles(max(0, rose + 20 - env.cycle))
                     new = capture_words(env, pin, rose)
                     if irq_rise(env, rose) != lands + 1:
                         env.error(f"capture {pin} of cycle {rose}: irq rose in {irq_rise(env, rose)}, expected {lands + 1}")
-                        old = [await env.read(base + 4 * i) for i in range(CAPTURE_WORDS)]
+                        old = [await env.read(address) for address in addresses]
                         continue
                     seen = [value for value, _, _ in results]
                     cycles = [cycle for _, _, cycle in results]
-                    want = [old[i] if cycles[i] < lands else new[i] for i in range(CAPTURE_WORDS)]
-                    if [cycle >= lands for cycle in cycles] != [i >= boundary for i in range(CAPTURE_WORDS)]:
-                        env.error(f"capture {pin}: reads in cycles {cycles} do not straddle the landing in {lands} at word {boundary}")
+                    after = [cycle >= lands for cycle in cycles]
+                    if after != [i > boundary or (i == boundary and exact == "before") for i in range(CAPTURE_WORDS)]:
+                        env.error(f"capture {pin}: reads in cycles {cycles} are not placed {exact} word {boundary} at the landing in {lands}")
+                    want = new if cycles[0] >= lands else old
                     if seen != want:
                         env.error(
                             f"capture {pin} of cycle {rose}, landing in {lands}: words read in {cycles} are "
                             f"{[hex(w) for w in seen]}, expected {[hex(w) for w in want]}"
                         )
+                    again = [await env.read(address) for address in addresses]
+                    if again != new:
+                        env.error(f"capture {pin} of cycle {rose}: the next reads give {[hex(w) for w in again]}, expected {[hex(w) for w in new]}")
                     placed.append((pin, boundary, exact))
                     old = new
-        env.log.info("capture landings between words (pin, word, side): %s", placed)
-        if len(placed) != 2 * 2 * (CAPTURE_WORDS - 1):
-            env.error(f"{len(placed)} of {4 * (CAPTURE_WORDS - 1)} placements made")
+        env.log.info("capture landings around the word reads (pin, word, side): %s", placed)
+        if len(placed) != 2 * 2 * CAPTURE_WORDS:
+            env.error(f"{len(placed)} of {2 * 2 * CAPTURE_WORDS} placements made")
 
-    await run(dut, body, 4401, 30_000)
+    await run(dut, body, 4401, 40_000)
 
 
 # Peer-delay measurement
