@@ -2,9 +2,13 @@ SUITE_TOPLEVEL := gi_top_tb
 SUITE_SOURCES  := rtl/gi.f dv/tb/gi_top_tb.sv
 SUITE_MODULES  := test_regs test_clock test_pair test_all_ports test_correction test_errors test_link \
                   test_overflow test_linerate test_reset test_residence_clock test_stress test_corners \
-                  test_egress_pause test_pdelay test_pdelay_faults \
+                  test_egress_pause test_pdelay test_pdelay_faults test_pdelay_timing \
                   test_two_step test_two_step_corners \
                   test_servo_lock test_servo_lock_two_step test_servo test_servo_response test_rate_ratio \
                   test_header test_irq \
                   test_wire test_meet
-SUITE_KNOWN    :=
+# The engine takes the record of a received Pdelay message one cycle later than the specification's E, and the
+# two-step responder splits t2 for one port at a time (answers_all_ports, measurements_all_ports). The capture
+# registers have no snapshot yet (capture_between_words).
+SUITE_KNOWN    := test_pdelay_timing.answers_all_ports test_pdelay_timing.measurements_all_ports \
+                  test_meet.capture_between_words
