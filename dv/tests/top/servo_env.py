@@ -8,6 +8,7 @@ import regs
 import servo
 from analysis import servo_loop
 from engine import CYCLE_TIME, MASK64, NS_PER_SECOND, TIME_UNIT_PER_NS, frt_stamp
+from pdelay import record_delay
 from frames import FOLLOW_UP, SYNC, TWO_STEP_FLAG, UDP_EVENT, UDP_GENERAL, FrameSpec, ptp_message
 from servo import NS, Message, Servo
 
@@ -20,6 +21,17 @@ TAI_START_NS = 1_735_689_637 * 10**9
 # Use case 3 runs at most this long: the step, the lock limit and the hold time
 LOCK_INTERVALS = 1 + servo_loop.LOCK_LIMIT + servo_loop.HOLD_INTERVALS
 LOCK_WATCHDOG = (LOCK_INTERVALS + 4) * INTERVAL + 20_000
+
+# Servo engine timing: a pair is taken 2 cycles after its record arrives when the engine is idle, and an accepted
+# pair's word is in force a fixed number of cycles after the take
+TAKE_AFTER_RECORD = 2
+WORD_AFTER_TAKE = 62
+COMPARE_CYCLES = 36
+WINDOW_CYCLES = 134
+EMPTY_WINDOW_CYCLES = 28
+OTHER_HOLD = 23
+OTHER_WINDOW_HOLD = 157
+OTHER_EMPTY_WINDOW_HOLD = 51
 
 # The slave domain of the servo tests
 SLAVE_PORT = 2
@@ -148,6 +160,7 @@ class ServoBench:
         self.intervals = []
         self.next_sof = None
         self.hooks = []
+        self.phc_misses = []
 
     # Configuration, mirrored into the model
 
@@ -266,7 +279,7 @@ class ServoBench:
             message.epoch = env.phc.epoch(item.tag_cycle)
             pair = self.model.receive(self.port, domain_index, message)
             if pair is not None:
-                self.run_pair(record, domain_index, pair, pair_end)
+                self.run_pair(record, domain_index, pair, pair_end, item)
             if position == 0 and between is not None:
                 await between(self)
         record.outcome = record.outcomes[0] if record.outcomes else None
@@ -284,26 +297,51 @@ class ServoBench:
             hook(self, record)
         return record
 
-    def run_pair(self, record, domain_index, pair, pair_end):
-        """The model's rate window and loop for one pair, and what it does to the PHC."""
+    def run_pair(self, record, domain_index, pair, pair_end, item):
+        """The model's rate window and loop for one pair, what it does to the PHC, and when.
+
+        The engine takes the pair from the record of its last message, E cycles after that message's last beat.
+        """
         env = self.env
-        rr = self.model.rate(domain_index, pair)
+        model = self.model
+        domain = model.domains[domain_index]
+        anchor = domain.anchor
+        window = anchor is not None and anchor.source == pair.source and domain.count + 1 >= max(1, domain.cfg.rr_window)
+        empty = window and pair.t1 - anchor.t1 <= 0
+        slave = model.cfg.enable and domain_index == model.cfg.domain
+        compares = int(bool(model.cfg.step_threshold))
+        if model.cfg.outlier and model.offset_prev is not None and model.rejected < model.cfg.outlier_run:
+            compares += 1
+        last_beat = item.delivery + len(item.beats) - 1
+        taken = max(last_beat + record_delay(len(item.frame), item.lane) + TAKE_AFTER_RECORD, getattr(env, "servo_free", 0))
+
+        rr = model.rate(domain_index, pair)
         if rr is not None:
             record.rr = rr
-            if self.model.domains[domain_index].cfg.rr_measured:
+            if domain.cfg.rr_measured:
                 self.follow_rr(domain_index)
-        y_before = self.model.y
-        outcome = self.model.loop(domain_index, pair, env.phc.epoch(pair_end))
+        if not slave:
+            hold = OTHER_EMPTY_WINDOW_HOLD if empty else OTHER_WINDOW_HOLD if window else OTHER_HOLD
+            env.servo_free = taken + hold
+        y_before = model.y
+        outcome = model.loop(domain_index, pair, env.phc.epoch(pair_end))
         if outcome is None:
             return
         record.outcomes.append(outcome)
         if outcome.kind == "step":
             env.phc.steps.append((pair_end, outcome.step << 32))
-        if outcome.kind == "sample" and outcome.y != y_before:
+        if outcome.kind != "sample":
+            return
+        apply = taken + WORD_AFTER_TAKE + COMPARE_CYCLES * compares
+        apply += EMPTY_WINDOW_CYCLES if empty else WINDOW_CYCLES if window else 0
+        env.servo_free = apply
+        if outcome.y != y_before:
             if record.change is not None:
                 env.error(f"test setup: interval {record.index} changes the frequency word twice")
-            env.phc.freq.append((pair_end, outcome.y))
-            record.change = (pair_end, y_before)
+            env.phc.freq.append((apply, outcome.y))
+            record.change = (apply, y_before)
+            record.apply_cycle = apply
+            record.delay = apply + env.mac_tx.rl + 1 - record.tag_cycle
 
     async def wait_until(self, cycle):
         env = self.env
@@ -379,35 +417,38 @@ class ServoBench:
             self.env.error(f"{label}: PHC differs from the model by {difference / 2**32:.4f} ns")
 
     async def check_phc(self, record):
-        """Snapshot the PHC and solve for the cycle in which the new word came into force."""
+        """Snapshot the PHC against the model, whose new frequency word is in force from the cycle the rule gives."""
         env = self.env
         phc = env.phc
         cycle, difference = await self.snapshot(f"interval {record.index}")
-        if record.change is None:
-            if difference:
-                self.env.error(f"interval {record.index}: PHC differs from the model by {difference / 2**32:.4f} ns")
-                phc.steps.append((record.pair_end, difference))
+        if not difference:
             return
-        pair_end, y_before = record.change
-        entry = next(item for item in phc.freq if item[0] == pair_end)
-        change = entry[1] - y_before
-        moved, rest = divmod(difference, -change)
-        apply = pair_end + moved
-        latest = cycle - env.mac_tx.rl - 1
-        if rest or not record.tag_cycle <= apply <= latest:
-            self.env.error(
-                f"interval {record.index}: PHC differs from the model by {difference / 2**32:.4f} ns, "
-                f"which no cycle of the new frequency word between {record.tag_cycle} and {latest} explains"
-            )
-            phc.steps.append((record.pair_end, difference))
-            return
-        phc.freq.remove(entry)
-        phc.freq.append((apply, entry[1]))
-        record.apply_cycle = apply
-        record.delay = apply + env.mac_tx.rl + 1 - record.tag_cycle
+        message = f"interval {record.index}: PHC differs from the model by {difference / 2**32:.4f} ns"
+        self.phc_misses.append(message)
+
+        # The model then follows the design, so that the figures of later intervals stay meaningful, and the
+        # misses are reported once with the counters
+        if record.change is not None:
+            apply, y_before = record.change
+            entry = next(item for item in phc.freq if item[0] == apply)
+            moved, rest = divmod(difference, -(entry[1] - y_before))
+            if not rest:
+                message += f", as if the new word were in force from cycle {apply + moved} instead of {apply}"
+                self.phc_misses[-1] = message
+                env.log.warning(message)
+                phc.freq.remove(entry)
+                phc.freq.append((apply + moved, entry[1]))
+                record.change = (apply + moved, y_before)
+                record.apply_cycle = apply + moved
+                return
+        env.log.warning(message)
+        phc.steps.append((record.pair_end, difference))
 
     async def check_counters(self):
+        """The servo counters against the model, and the intervals in which the PHC missed the model."""
         env = self.env
+        if self.phc_misses:
+            env.error(f"PHC differs from the model in {len(self.phc_misses)} intervals, first {self.phc_misses[0]}")
         for name in servo.COUNTERS:
             value = await env.read(regs.global_counter(name))
             if value != self.model.counts[name]:
@@ -487,10 +528,11 @@ async def run_intervals(env, bench, count, errors=None):
     return records
 
 
-async def lock_run(env, rate, two_step, link_ns, path_register, rr_window=16):
+async def lock_run(env, rate, two_step, link_ns, path_register, rr_window=16, udp=None):
     """Use case 3: lock within the limit of intervals, then hold the peak true offset for the hold time."""
     start = TAI_START_NS + env.rng.randrange(10**9)
-    bench = slave_bench(env, rate, start, two_step=two_step, noise_cycles=1, udp=two_step, link_ns=link_ns)
+    udp = two_step if udp is None else udp
+    bench = slave_bench(env, rate, start, two_step=two_step, noise_cycles=1, udp=udp, link_ns=link_ns)
     await bench.set_domain(SLAVE_INDEX, SLAVE_NUMBER, SLAVE_PORT, rr_window=rr_window)
     link_word = link_ns << 16
     await bench.set_port(link_delay=0 if path_register else link_word)
