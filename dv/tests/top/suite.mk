@@ -4,7 +4,8 @@ SUITE_MODULES  := test_regs test_clock test_pair test_all_ports test_correction 
                   test_overflow test_linerate test_reset test_residence_clock test_stress test_corners \
                   test_egress_pause test_pdelay test_pdelay_faults test_pdelay_timing \
                   test_two_step test_two_step_corners \
-                  test_servo_lock test_servo_lock_two_step test_servo test_servo_response test_rate_ratio \
+                  test_servo_lock test_servo_lock_two_step test_servo_lock_slow \
+                  test_servo_lock_two_step_fast test_servo test_servo_response test_rate_ratio \
                   test_header test_irq \
                   test_wire test_meet
 # The engine takes the record of a received Pdelay message one cycle later than the specification's E, and the
