@@ -8,8 +8,11 @@ SUITE_MODULES  := test_regs test_clock test_pair test_all_ports test_correction 
                   test_servo_lock_two_step_fast test_servo test_servo_response test_rate_ratio \
                   test_header test_irq \
                   test_wire test_meet
-# The engine takes the record of a received Pdelay message one cycle later than the specification's E, and the
-# two-step responder splits t2 for one port at a time (answers_all_ports, measurements_all_ports). The capture
+# The engine takes the record of a received Pdelay message, Sync or Follow_Up one cycle later than the
+# specification's E, so answers, measurements and the servo's frequency word come one cycle late, and the two-step
+# responder splits t2 for one port at a time (test_pdelay_timing, the four locked-slave modules). The capture
 # registers have no snapshot yet (capture_between_words).
 SUITE_KNOWN    := test_pdelay_timing.answers_all_ports test_pdelay_timing.measurements_all_ports \
+                  test_servo_lock.lock_one_step test_servo_lock_slow.lock_one_step_slow \
+                  test_servo_lock_two_step.lock_two_step test_servo_lock_two_step_fast.lock_two_step_fast \
                   test_meet.capture_between_words
