@@ -773,13 +773,13 @@ def random_mask(rng, source, fan=(0.6, 0.9)):
     return sum(1 << port for port in chosen)
 
 
-async def random_ports(env, ports=range(NUM_PORTS), e2e=()):
-    """Random calibration and link delay; the ports in e2e stay end to end."""
+async def random_ports(env, ports=range(NUM_PORTS), e2e=(), peers=()):
+    """Random calibration and link delay; the ports in e2e stay end to end and those in peers peer to peer."""
     rng = env.rng
     for port in ports:
         await env.set_port(
             port,
-            p2p=port not in e2e and rng.random() < 0.4,
+            p2p=port in peers or (port not in e2e and rng.random() < 0.4),
             rx_latency=rng.randrange(0, 400 << 16),
             tx_latency=rng.randrange(0, 400 << 16),
             asymmetry=rng.randrange(-(20 << 16), 20 << 16),
@@ -787,8 +787,12 @@ async def random_ports(env, ports=range(NUM_PORTS), e2e=()):
         )
 
 
-async def free_write(env, e2e=()):
-    """One write whose effect on frames in flight the specification leaves free; the ports in e2e stay end to end."""
+async def free_write(env, e2e=(), peers=()):
+    """One write whose effect on frames in flight the specification leaves free.
+
+    The ports in e2e stay end to end. The ports in peers stay peer to peer and keep their latencies, because their
+    neighbors time the engine's answers with them.
+    """
     rng = env.rng
     port = rng.randrange(NUM_PORTS)
     domain = rng.randrange(NUM_DOMAINS)
@@ -806,10 +810,10 @@ async def free_write(env, e2e=()):
         valid = not env.cfg.domains[domain].valid or rng.random() < 0.7
         await env.write(regs.domain_cfg(domain), (int(valid) << 31) | DOMAINS[domain])
     elif pick < 0.43:
-        await env.write(regs.port_mode(port), rng.randrange(4) & ~int(port in e2e))
-    elif pick < 0.55:
+        await env.write(regs.port_mode(port), rng.randrange(4) & ~int(port in e2e) | int(port in peers))
+    elif pick < 0.55 and port not in peers:
         await env.write(regs.rx_latency(port), rng.randrange(0, 400 << 16))
-    elif pick < 0.67:
+    elif pick < 0.67 and port not in peers:
         await env.write(regs.tx_latency(port), rng.randrange(0, 400 << 16))
     elif pick < 0.77:
         asymmetry = rng.randrange(-(20 << 16), 20 << 16) if rng.random() < 0.9 else rng.choice(((1 << 31) - 1, -(1 << 31)))
