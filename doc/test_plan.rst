@@ -76,7 +76,8 @@ Top level
        ``irq`` one cycle after status and enable meet, write-one-to-clear of single bits, a hardware set meeting a W1C
    * - meetings (``test_regs``, ``test_irq``, ``test_meet``)
      - every row of "Where requests meet" that concerns registers at its exact cycle: a counter write against an
-       increment, a W1C against a set, a capture against a read and between the four word reads, a snapshot against a
+       increment, a W1C against a set, a capture against a read and landing before or after each of the four word
+       reads (the read of ``CAPn_SEC_LO`` takes the snapshot), a snapshot against a
        step or frequency write, a slew written during a slew, a written step against the servo's, a measurement
        against a read of ``MEAN_LINK_DELAY``, ``RR_MEAS`` and ``SERVO_OFFSET``, register writes while a measured value
        is in force, a generated frame against fabric frames
@@ -87,7 +88,10 @@ Top level
        by tshark's PTP dissector compared with the model
    * - soak
      - all 8 ports with every frame shape and class, jumbo frames, zero-idle bursts, register writes, link flaps and
-       resets at random points, every frame and counter against the model
+       resets at random points, every frame and counter against the model; two p2p ports run peer delay against
+       neighbours throughout, so that the engine's Pdelay_Req, its Pdelay_Resp in both forms and its
+       Pdelay_Resp_Follow_Up meet fabric frames under queueing and backpressure, each judged bit for bit, with
+       ``MEAN_LINK_DELAY`` and ``NRR`` checked at every quiet point
    * - corners
      - the correctionField at every reachable beat and lane, last beats of 1 to 8 bytes, tag ages 15 and 16,
        sub-cycle offsets at both ends, stamps that wrap, duplicate and unknown domains, Pdelay frames on p2p and
@@ -150,9 +154,20 @@ Two-step forwarding, peer delay and servo at the top level
        responder queue, a PHC step during open exchanges (DR9)
    * - two engines (``pdelay_pair``)
      - two engines linked back to back in two-step responder mode (DR4)
-   * - servo (``test_servo_lock``, ``test_servo_response``, ``test_servo``)
-     - use case 3 with a one-step and a two-step grandmaster; the step responses against the loop analysis
-       (``dv/analysis/servo_loop.py``); outlier runs, the clamp, steps, a pair that straddles a step
+   * - servo (``test_servo_lock``, ``test_servo_lock_slow``, ``test_servo_lock_two_step``,
+       ``test_servo_lock_two_step_fast``, ``test_servo_response``, ``test_servo``)
+     - use case 3 with one-step and two-step grandmasters at +100 and -100 ppm, each held to the lock and hold
+       figures; the cycle in which each new frequency word comes into force derived by the rule of the
+       specification from the last beat of the message that completes the pair, and the PHC snapshot held to the
+       model with it; the step responses against the loop analysis (``dv/analysis/servo_loop.py``); outlier runs,
+       the clamp, steps, a pair that straddles a step
+   * - peer-delay timing (``test_pdelay_timing``)
+     - all 8 ports at once: Pdelay_Req due in one cycle, each starting in the slot that its take cycle gives;
+       Pdelay_Req reaching every port in one cycle, alone or two back to back, answered in both forms over Layer 2
+       and UDP with every Pdelay_Resp and Pdelay_Resp_Follow_Up in the slot the rules give; exchanges completing on
+       every port in one cycle, each measurement read in the cycle before and the first cycle of its new value and
+       held to the bounds on publishing; exchanges every 200 cycles on every port, with the lost ones counted in
+       ``pdly_evt_overflow`` and its interrupt
    * - rate ratio (``test_rate_ratio``)
      - the measured rr of a domain against the model, a new grandmaster, Syncs forwarded with the measured rr (DR3),
        a PHC step between Sync and Follow_Up (DR9)
