@@ -62,9 +62,14 @@ module gi_ram_1p #(
       end
     end
 
+    // Addresses past the last entry read zeros, as in the macro tiling
     always_ff @(posedge clk) begin
       if (en && !we) begin
-        rdata <= mem[addr];
+        if (32'(addr) < Depth) begin
+          rdata <= mem[addr];
+        end else begin
+          rdata <= '0;
+        end
       end
     end
 
@@ -86,6 +91,7 @@ module gi_ram_1p #(
     logic [MacroAddrW-1:0] macro_addr;
     logic [2**RowW-1:0][Columns*MacroWidth-1:0] row_word;
     logic read_done;
+    logic read_inside;
     T held;
 
     assign write_word = (Columns * MacroWidth)'(wdata);
@@ -94,15 +100,17 @@ module gi_ram_1p #(
 
     // The macro output is valid only in the cycle after a read, so a copy holds it from then
     // on, as the flop model does. read_done has no reset because it only delays en and we.
+    // Addresses past the last entry read zeros, also where the last row is part used.
     always_ff @(posedge clk) begin
       read_done <= en && !we;
       if (en && !we) begin
-        read_row <= addr_row;
+        read_row    <= addr_row;
+        read_inside <= 32'(addr) < Depth;
       end
       held <= rdata;
     end
 
-    assign rdata = read_done ? T'(row_word[read_row][Width-1:0]) : held;
+    assign rdata = !read_done ? held : read_inside ? T'(row_word[read_row][Width-1:0]) : '0;
 
     // Row numbers past the last row read zeros, so that no read passes the end
     for (genvar row = Rows; row < 2 ** RowW; row++) begin : g_spare_row

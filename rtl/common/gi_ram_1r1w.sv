@@ -63,8 +63,14 @@ module gi_ram_1r1w #(
       end
     end
 
+    // Addresses past the last entry of a depth that is no power of two read zeros, as in the
+    // macro tiling, so no read leaves the array
     always_ff @(posedge clk) begin
-      rdata <= mem[raddr];
+      if (32'(raddr) < Depth) begin
+        rdata <= mem[raddr];
+      end else begin
+        rdata <= '0;
+      end
     end
 
   end
@@ -93,12 +99,16 @@ module gi_ram_1r1w #(
     assign write_addr = MacroAddrW'(32'(waddr));
     assign read_addr  = MacroAddrW'(32'(raddr));
 
-    // Every row reads, and the row of the address picks the word a cycle later
+    // Every row reads, and the row of the address picks the word a cycle later. Addresses past
+    // the last entry read zeros, as in the flop model, also where the last row is part used.
+    logic read_inside_q;
+
     always_ff @(posedge clk) begin
-      read_row_q <= read_row;
+      read_row_q    <= read_row;
+      read_inside_q <= 32'(raddr) < Depth;
     end
 
-    assign rdata = T'(row_word[read_row_q][Width-1:0]);
+    assign rdata = read_inside_q ? T'(row_word[read_row_q][Width-1:0]) : '0;
 
     // Row numbers past the last row read zeros, so that no read passes the end
     for (genvar row = Rows; row < 2 ** RowW; row++) begin : g_spare_row
