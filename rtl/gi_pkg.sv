@@ -500,4 +500,19 @@ package gi_pkg;
     endcase
   endfunction
 
+  // Widest vector that onehot_index takes. Narrower vectors are widened with zeros by the caller.
+  localparam int unsigned OneHotW = 256;
+
+  // Position of the set bit of a one-hot vector, 0 for none
+  function automatic int unsigned onehot_index(input logic [OneHotW-1:0] onehot);
+    int unsigned position;
+    position = 0;
+    for (int unsigned bit_index = 0; bit_index < OneHotW; bit_index++) begin
+      if (onehot[bit_index]) begin
+        position = position | bit_index;
+      end
+    end
+    return position;
+  endfunction
+
 endpackage

@@ -1,7 +1,9 @@
 // Free entry finder of the tracker. A two-stage priority encoder over the free bitmap keeps a
 // few free entries reserved in a small FIFO, so an allocation takes its head without a search.
 
-module gi_trk_free #(
+module gi_trk_free
+  import gi_pkg::*;
+#(
   parameter  int unsigned Entries = 256,
   parameter  int unsigned Depth   = 4,
   localparam int unsigned IndexW  = $clog2(Entries),
@@ -20,17 +22,6 @@ module gi_trk_free #(
   localparam int unsigned GroupSize = 1 << PositionW;
   localparam int unsigned Groups = Entries / GroupSize;
   localparam int unsigned GroupW = IndexW - PositionW;
-
-  function automatic logic [PositionW-1:0] position_of(input logic [GroupSize-1:0] onehot);
-    logic [PositionW-1:0] position;
-    position = '0;
-    for (int bit_index = 0; bit_index < GroupSize; bit_index++) begin
-      if (onehot[bit_index]) begin
-        position = position | PositionW'(bit_index);
-      end
-    end
-    return position;
-  endfunction
 
   logic [Entries-1:0] reserved;
   logic [Groups-1:0][GroupSize-1:0] open;
@@ -55,6 +46,7 @@ module gi_trk_free #(
   logic [Groups-1:0] first_group;
   logic [GroupW-1:0] group_number;
   logic [GroupSize-1:0] group_pick;
+  logic [OneHotW-1:0] group_pick_wide;
   logic [IndexW-1:0] pick;
   logic full;
   logic empty;
@@ -73,7 +65,9 @@ module gi_trk_free #(
         group_pick   = group_pick | lowest_q[group];
       end
     end
-    pick = {group_number, position_of(group_pick)};
+    group_pick_wide                = '0;
+    group_pick_wide[GroupSize-1:0] = group_pick;
+    pick                           = {group_number, PositionW'(onehot_index(group_pick_wide))};
   end
 
   assign push = |still_open && !full;

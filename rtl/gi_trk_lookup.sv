@@ -50,28 +50,6 @@ module gi_trk_lookup
   typedef logic [SigW-1:0] sig_t;
   typedef logic [Ports-1:0] port_mask_t;
 
-  function automatic logic [PortSelW-1:0] port_of(input port_mask_t onehot);
-    logic [PortSelW-1:0] port;
-    port = '0;
-    for (int index = 0; index < Ports; index++) begin
-      if (onehot[index]) begin
-        port = port | PortSelW'(index);
-      end
-    end
-    return port;
-  endfunction
-
-  function automatic index_t index_of(input logic [Entries-1:0] onehot);
-    index_t entry;
-    entry = '0;
-    for (int index = 0; index < Entries; index++) begin
-      if (onehot[index]) begin
-        entry = entry | IndexW'(index);
-      end
-    end
-    return entry;
-  endfunction
-
   // Stages
   logic pick_valid;
   stage_t pick;
@@ -122,6 +100,8 @@ module gi_trk_lookup
     .grant(grant)
   );
 
+  logic [OneHotW-1:0] grant_wide;
+
   always_comb begin
     pick = '0;
     for (int port = 0; port < Ports; port++) begin
@@ -130,8 +110,10 @@ module gi_trk_lookup
         pick.sig     = pick.sig | port_sig[port];
       end
     end
-    pick.port  = port_of(grant);
-    pick_valid = |grant;
+    grant_wide            = '0;
+    grant_wide[Ports-1:0] = grant;
+    pick.port             = PortSelW'(onehot_index(grant_wide));
+    pick_valid            = |grant;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -162,8 +144,15 @@ module gi_trk_lookup
     end
   end
 
+  logic [OneHotW-1:0] encode_match_wide;
+
+  always_comb begin
+    encode_match_wide              = '0;
+    encode_match_wide[Entries-1:0] = encode_match_q;
+  end
+
   assign encode_any   = |encode_match_q;
-  assign encode_index = index_of(encode_match_q);
+  assign encode_index = IndexW'(onehot_index(encode_match_wide));
 
   always_comb begin
     encode_gone  = 1'b0;
