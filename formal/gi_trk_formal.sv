@@ -266,6 +266,18 @@ module gi_trk_formal
       for (int port = 0; port < FormalPorts; port++) begin
         assert (u_trk.u_egress.on_request_q[port] == (u_trk.u_egress.egr_q[port].handle.index == u_trk.update_q.index));
       end
+
+      // The egress side reads the entries a cycle early and merges the last update, which must
+      // give what the entries hold now
+      for (int port = 0; port < FormalPorts; port++) begin
+        assert (u_trk.u_egress.handle_live[port] == (u_trk.live[u_trk.egr_index[port]]
+            && u_trk.generation[u_trk.egr_index[port]] == u_trk.u_egress.egr_q[port].handle.gen));
+        assert (u_trk.u_egress.entry_matched[port] == u_trk.matched[u_trk.egr_index[port]]);
+        assert (u_trk.u_egress.entry_done[port] == u_trk.port_done[u_trk.egr_index[port]]);
+        assert (u_trk.u_egress.entry_stamped[port] == u_trk.slot_stamped[u_trk.egr_index[port]][port]);
+        assert (u_trk.u_egress.entry_read[port] == u_trk.slot_read[u_trk.egr_index[port]][port]);
+        assert (u_trk.egr_select[port] == Entries'(1) << u_trk.egr_index[port]);
+      end
     end
   end
 

@@ -167,6 +167,7 @@ module gi_trk
   // Update, egress part
 
   index_t [Ports-1:0] egr_index;
+  logic [Ports-1:0][Entries-1:0] egr_select;
   port_mask_t stamp;
   port_mask_t read;
   port_mask_t finish;
@@ -174,6 +175,10 @@ module gi_trk
   port_mask_t retire;
   port_mask_t read_hit;
   port_mask_t on_request;
+  logic found;
+  logic allocate;
+  index_t allocate_index;
+  index_t expired_index;
 
   gi_trk_egress #(
     .egr_t  (egr_t),
@@ -182,27 +187,34 @@ module gi_trk
     .Ports  (Ports),
     .GenW   (GenW)
   ) u_egress (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .egr_valid    (egr_valid),
-    .egr          (egr),
-    .slot_valid   (slot_valid),
-    .slot         (slot),
-    .live         (live),
-    .generation   (generation),
-    .matched      (matched),
-    .port_done    (port_done),
-    .slot_stamped (slot_stamped),
-    .slot_read    (slot_read),
-    .request_index(commit_q.index),
-    .index        (egr_index),
-    .stamp        (stamp),
-    .read         (read),
-    .finish       (finish),
-    .stale        (stale),
-    .retire       (retire),
-    .read_hit     (read_hit),
-    .on_request   (on_request)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .egr_valid     (egr_valid),
+    .egr           (egr),
+    .slot_valid    (slot_valid),
+    .slot          (slot),
+    .live          (live),
+    .generation    (generation),
+    .matched       (matched),
+    .port_done     (port_done),
+    .slot_stamped  (slot_stamped),
+    .slot_read     (slot_read),
+    .request_index (commit_q.index),
+    .allocate      (allocate),
+    .allocate_index(allocate_index),
+    .found         (found),
+    .found_index   (update_q.index),
+    .killed_valid_q(killed_valid_q),
+    .age_index     (expired_index),
+    .index         (egr_index),
+    .entry_select  (egr_select),
+    .stamp         (stamp),
+    .read          (read),
+    .finish        (finish),
+    .stale         (stale),
+    .retire        (retire),
+    .read_hit      (read_hit),
+    .on_request    (on_request)
   );
 
   //--------------------------------------------------------------------------------------------
@@ -212,7 +224,6 @@ module gi_trk
   logic   same_cycle_kill;
   logic   request_hit;
   logic   exact;
-  logic   found;
   logic   mark_ambiguous;
   logic   collision;
   logic   wants_entry;
@@ -220,10 +231,8 @@ module gi_trk
   index_t retire_index;
   logic   freed_valid_q;
   index_t freed_index_q;
-  logic   allocate;
   logic   take_candidate;
   logic   refused_full;
-  index_t allocate_index;
 
   assign same_cycle_kill = |(retire & on_request);
   assign request_hit     = update_q.hit && !update_gone && !same_cycle_kill;
@@ -275,7 +284,7 @@ module gi_trk
     end
     for (int port = 0; port < Ports; port++) begin
       for (int entry = 0; entry < Entries; entry++) begin
-        retire_onehot[entry] = retire_onehot[entry] || (retire[port] && !retire_seen && egr_index[port] == IndexW'(entry));
+        retire_onehot[entry] = retire_onehot[entry] || (retire[port] && !retire_seen && egr_select[port][entry]);
       end
       retire_seen = retire_seen || retire[port];
     end
@@ -308,7 +317,6 @@ module gi_trk
 
   // Aging comes last in its cycle
   logic expired;
-  index_t expired_index;
   logic age_out;
   logic [Entries-1:0] egress_freed;
   logic [Entries-1:0] freed;
@@ -327,7 +335,15 @@ module gi_trk
     .expired_index(expired_index)
   );
 
-  assign age_out = expired && live[expired_index] && !egress_freed[expired_index];
+  port_mask_t retire_at_expired;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      retire_at_expired[port] = retire[port] && egr_index[port] == expired_index;
+    end
+  end
+
+  assign age_out = expired && live[expired_index] && !(|retire_at_expired);
 
   //--------------------------------------------------------------------------------------------
   // Entry state
@@ -336,7 +352,7 @@ module gi_trk
     for (int entry = 0; entry < Entries; entry++) begin
       egress_freed[entry] = 1'b0;
       for (int port = 0; port < Ports; port++) begin
-        egress_freed[entry] = egress_freed[entry] || (retire[port] && egr_index[port] == IndexW'(entry));
+        egress_freed[entry] = egress_freed[entry] || (retire[port] && egr_select[port][entry]);
       end
     end
   end
@@ -359,7 +375,7 @@ module gi_trk
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
         for (int port = 0; port < Ports; port++) begin
-          if (egr_index[port] == IndexW'(entry)) begin
+          if (egr_select[port][entry]) begin
             if (finish[port]) begin
               port_done[entry][port] <= 1'b1;
             end

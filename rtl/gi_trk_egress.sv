@@ -1,5 +1,7 @@
 // Egress side of the tracker. The operations of all ports are registered, checked against the
-// entries a cycle later in port order, and answered from the per-port residence banks.
+// entries a cycle later in port order, and answered from the per-port residence banks. The entry
+// state an operation needs is read when the operation arrives, and the update of that cycle is
+// merged in from registered compares, so no operation reads the entry arrays through its index.
 
 module gi_trk_egress
   import gi_pkg::*;
@@ -29,8 +31,17 @@ module gi_trk_egress
   input  logic  [Entries-1:0][   Ports-1:0]   slot_read,
   input  logic  [ IndexW-1:0]                 request_index,
 
+  // Changes that the update of this cycle makes to the entries
+  input  logic                                allocate,
+  input  logic  [ IndexW-1:0]                 allocate_index,
+  input  logic                                found,
+  input  logic  [ IndexW-1:0]                 found_index,
+  input  logic  [  Ports:0]                   killed_valid_q,
+  input  logic  [ IndexW-1:0]                 age_index,
+
   // Outcome of the operations registered in the cycle before
   output logic  [  Ports-1:0][  IndexW-1:0]   index,
+  output logic  [  Ports-1:0][ Entries-1:0]   entry_select,
   output logic  [  Ports-1:0]                 stamp,
   output logic  [  Ports-1:0]                 read,
   output logic  [  Ports-1:0]                 finish,
@@ -42,15 +53,39 @@ module gi_trk_egress
 
   localparam int unsigned HandleIndexW = $bits(egr[0].handle.index);
   localparam int unsigned ResidenceW = $bits(egr[0].residence);
+  localparam int unsigned LowW = IndexW / 2;
+  localparam int unsigned HighW = IndexW - LowW;
 
   typedef logic [Ports-1:0] port_mask_t;
+  typedef logic [IndexW-1:0] index_t;
 
-  // Operations, registered with their pairwise handle compares and the compare with the entry
-  // of the request that reaches the update beside them
+  // Arriving operations
+  index_t [Ports-1:0] arriving_index;
+  port_mask_t arriving_in_range;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      arriving_index[port] = egr[port].handle.index[IndexW-1:0];
+    end
+  end
+
+  // A handle type wider than the table, as in a reduced build, can name no entry above it
+  if (HandleIndexW > IndexW) begin : g_wide_handle
+    for (genvar port = 0; port < Ports; port++) begin : g_port
+      assign arriving_in_range[port] = egr[port].handle.index[HandleIndexW-1:IndexW] == '0;
+    end
+  end else begin : g_exact_handle
+    assign arriving_in_range = '1;
+  end
+
+  // Operations, registered with their pairwise handle compares, the compare with the entry of
+  // the request that reaches the update beside them, and the entry decoded in two halves
   logic [Ports-1:0] egr_valid_q;
   egr_t [Ports-1:0] egr_q;
   port_mask_t [Ports-1:0] same_handle_q;
   port_mask_t on_request_q;
+  logic [Ports-1:0][2**LowW-1:0] low_q;
+  logic [Ports-1:0][2**HighW-1:0] high_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -63,30 +98,107 @@ module gi_trk_egress
   always_ff @(posedge clk) begin
     egr_q <= egr;
     for (int port = 0; port < Ports; port++) begin
-      on_request_q[port] <= egr[port].handle.index[IndexW-1:0] == request_index;
+      on_request_q[port] <= arriving_index[port] == request_index;
       for (int earlier = 0; earlier < Ports; earlier++) begin
         same_handle_q[port][earlier] <= (earlier < port) && egr_valid[earlier] && egr_valid[port]
                                      && egr[earlier].handle == egr[port].handle;
+      end
+      for (int value = 0; value < 2 ** LowW; value++) begin
+        low_q[port][value] <= arriving_index[port][LowW-1:0] == LowW'(value);
+      end
+      for (int value = 0; value < 2 ** HighW; value++) begin
+        high_q[port][value] <= arriving_index[port][IndexW-1:LowW] == HighW'(value);
       end
     end
   end
 
   assign on_request = on_request_q;
 
-  // A handle type wider than the table, as in a reduced build, can name no entry above it
-  port_mask_t in_range;
-
-  if (HandleIndexW > IndexW) begin : g_wide_handle
-    for (genvar port = 0; port < Ports; port++) begin : g_port
-      assign in_range[port] = egr_q[port].handle.index[HandleIndexW-1:IndexW] == '0;
+  for (genvar port = 0; port < Ports; port++) begin : g_select
+    assign index[port] = egr_q[port].handle.index[IndexW-1:0];
+    for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
+      assign entry_select[port][entry] = high_q[port][entry>>LowW] && low_q[port][entry%(2**LowW)];
     end
-  end else begin : g_exact_handle
-    assign in_range = '1;
+  end
+
+  // Entry state read on arrival. The update of the same cycle is merged in a cycle later from
+  // what it changed: the entry it allocated, the entry a lookup found, the entries it freed, and
+  // the marks of the operations it applied, each compared with the arriving entry now.
+  port_mask_t live_q;
+  port_mask_t renewed_live_q;
+  port_mask_t matched_q;
+  port_mask_t [Ports-1:0] done_q;
+  port_mask_t stamped_q;
+  port_mask_t slot_read_q;
+  port_mask_t [Ports-1:0] same_entry_q;
+  port_mask_t on_found_q;
+  port_mask_t on_age_q;
+  index_t allocate_index_q;
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < Ports; port++) begin
+      live_q[port] <= arriving_in_range[port] && live[arriving_index[port]]
+                   && generation[arriving_index[port]] == egr[port].handle.gen;
+      renewed_live_q[port] <= arriving_in_range[port]
+                           && generation[arriving_index[port]] + GenW'(1) == egr[port].handle.gen;
+      matched_q[port] <= matched[arriving_index[port]];
+      done_q[port] <= port_done[arriving_index[port]];
+      stamped_q[port] <= slot_stamped[arriving_index[port]][port];
+      slot_read_q[port] <= slot_read[arriving_index[port]][port];
+      on_found_q[port] <= arriving_index[port] == found_index;
+      on_age_q[port] <= arriving_index[port] == age_index;
+      for (int other = 0; other < Ports; other++) begin
+        same_entry_q[port][other] <= arriving_index[port] == index[other];
+      end
+    end
+    allocate_index_q <= allocate_index;
+  end
+
+  logic allocate_q;
+  logic found_q;
+  port_mask_t finish_q;
+  port_mask_t stamp_q;
+  port_mask_t read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocate_q <= 1'b0;
+      found_q    <= 1'b0;
+      finish_q   <= '0;
+      stamp_q    <= '0;
+      read_q     <= '0;
+    end else begin
+      allocate_q <= allocate;
+      found_q    <= found;
+      finish_q   <= finish;
+      stamp_q    <= stamp;
+      read_q     <= read;
+    end
+  end
+
+  // Entry state as the operations see it, after the last update
+  port_mask_t renewed;
+  port_mask_t killed;
+  port_mask_t handle_live;
+  port_mask_t entry_matched;
+  port_mask_t [Ports-1:0] entry_done;
+  port_mask_t entry_stamped;
+  port_mask_t entry_read;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      renewed[port] = allocate_q && allocate_index_q == index[port];
+      killed[port] = |({on_age_q[port], same_entry_q[port]} & killed_valid_q);
+      handle_live[port] = renewed[port] ? renewed_live_q[port] : live_q[port] && !killed[port];
+      entry_matched[port] = !renewed[port] && (matched_q[port] || (found_q && on_found_q[port]));
+      entry_done[port] = renewed[port] ? '0 : done_q[port] | (same_entry_q[port] & finish_q);
+      entry_stamped[port] = !renewed[port] && (stamped_q[port] || (same_entry_q[port][port] && stamp_q[port]));
+      entry_read[port] = !renewed[port] && (slot_read_q[port] || (same_entry_q[port][port] && read_q[port]));
+    end
   end
 
   // Port order. A port sees the done marks of the lower ports on the same handle, and a handle
   // that a lower port retires is stale for it.
-  port_mask_t handle_live;
   port_mask_t finishing;
   port_mask_t covered;
   port_mask_t may_retire;
@@ -97,17 +209,15 @@ module gi_trk_egress
     for (int port = 0; port < Ports; port++) begin
       port_mask_t done_before;
 
-      index[port] = egr_q[port].handle.index[IndexW-1:0];
-      handle_live[port] = in_range[port] && live[index[port]] && generation[index[port]] == egr_q[port].handle.gen;
       finishing[port] = egr_valid_q[port] && (egr_q[port].op == TrkEgrRead || egr_q[port].op == TrkEgrRelease);
 
       done_before = '0;
       for (int earlier = 0; earlier < port; earlier++) begin
         done_before[earlier] = same_handle_q[port][earlier] && finishing[earlier];
       end
-      covered[port] = ((port_done[index[port]] | done_before | port_mask_t'(1 << port)) & egr_q[port].dest_mask)
+      covered[port] = ((entry_done[port] | done_before | port_mask_t'(1 << port)) & egr_q[port].dest_mask)
                    == egr_q[port].dest_mask;
-      may_retire[port] = finishing[port] && handle_live[port] && matched[index[port]] && covered[port];
+      may_retire[port] = finishing[port] && handle_live[port] && entry_matched[port] && covered[port];
     end
 
     for (int port = 0; port < Ports; port++) begin
@@ -127,7 +237,7 @@ module gi_trk_egress
     for (int port = 0; port < Ports; port++) begin
       stamp[port]    = effective[port] && egr_q[port].op == TrkEgrStamp;
       read[port]     = effective[port] && egr_q[port].op == TrkEgrRead;
-      read_hit[port] = read[port] && slot_stamped[index[port]][port] && !slot_read[index[port]][port];
+      read_hit[port] = read[port] && entry_stamped[port] && !entry_read[port];
     end
   end
 
@@ -187,6 +297,17 @@ module gi_trk_egress
 
     a_slot_hit_live :
     assert property (@(posedge clk) disable iff (!rst_n) slot_valid[port] && slot[port].hit |-> $past(read[port]));
+
+    // The state merged from the last update is the state the entries hold now
+    a_state_merged :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      handle_live[port] == (32'(index[port]) == 32'(egr_q[port].handle.index) && live[index[port]]
+                            && generation[index[port]] == egr_q[port].handle.gen)
+      && entry_matched[port] == matched[index[port]] && entry_done[port] == port_done[index[port]]
+      && entry_stamped[port] == slot_stamped[index[port]][port] && entry_read[port] == slot_read[index[port]][port]);
+
+    a_entry_select :
+    assert property (@(posedge clk) disable iff (!rst_n) entry_select[port] == Entries'(1) << index[port]);
 
     a_one_retire_per_handle :
     assert property (@(posedge clk) disable iff (!rst_n) retire[port] |-> (same_handle_q[port] & retire) == '0);
