@@ -148,14 +148,23 @@ module gi_trk_formal
     u_trk.u_lookup.encode_q.sig,
     u_trk.u_lookup.compare_q.sig
   };
-  assign stage_key = {
-    u_trk.update_q.request.key,
-    u_trk.commit_q.request.key,
-    u_trk.u_lookup.confirm_q.request.key,
-    u_trk.u_lookup.fetch_q.request.key,
-    u_trk.u_lookup.encode_q.request.key,
-    u_trk.u_lookup.compare_q.request.key
+  logic [Stages-2:0][$clog2(FormalPorts)-1:0] stage_port;
+
+  assign stage_port = {
+    u_trk.commit_q.port,
+    u_trk.u_lookup.confirm_q.port,
+    u_trk.u_lookup.fetch_q.port,
+    u_trk.u_lookup.encode_q.port,
+    u_trk.u_lookup.compare_q.port
   };
+
+  // A request before its handshake has its key at its port, the update stage a copy
+  always_comb begin
+    for (int stage = 0; stage < Stages - 1; stage++) begin
+      stage_key[stage] = req[stage_port[stage]].key;
+    end
+    stage_key[Stages-1] = u_trk.u_lookup.update_request_q.key;
+  end
   assign stage_hit = {
     u_trk.update_q.hit,
     u_trk.commit_q.hit,
@@ -230,13 +239,18 @@ module gi_trk_formal
       end
 
       // An allocation in the update without a reserved entry meets a full table
-      if (u_trk.update_valid_q && u_trk.update_q.request.op != TrkLookup && !u_trk.candidate_available
+      if (u_trk.update_valid_q && u_trk.update_q.op != TrkLookup && !u_trk.candidate_available
           && !u_trk.freed_valid_q) begin
         assert (&u_trk.live);
       end
 
       // Requests in flight: one per signature, each with its own signature, and a hit that
       // names the one live entry of that signature until the entry is freed
+      for (int stage = 0; stage < Stages - 1; stage++) begin
+        if (stage_valid[stage]) begin
+          assert (u_trk.u_lookup.in_flight[stage_port[stage]] && waiting_q[stage_port[stage]]);
+        end
+      end
       for (int stage = 0; stage < Stages; stage++) begin
         if (stage_valid[stage]) begin
           assert (stage_sig[stage] == signature(stage_key[stage]));

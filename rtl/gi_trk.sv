@@ -43,6 +43,7 @@ module gi_trk
   localparam int unsigned IndexW = $clog2(Entries);
   localparam int unsigned HandleIndexW = $bits(rsp[0].handle.index);
   localparam int unsigned GenW = $bits(rsp[0].handle.gen);
+  localparam int unsigned OpW = $bits(req[0].op);
   localparam int unsigned KeyW = $bits(req[0].key);
   localparam int unsigned SourceW = $bits(req[0].key.src_port_id);
   localparam int unsigned SourceChunks = (SourceW + HashW - 1) / HashW;
@@ -57,10 +58,11 @@ module gi_trk
   typedef logic [SigW-1:0] sig_t;
   typedef logic [Ports-1:0] port_mask_t;
 
-  // Request in the lookup pipeline
+  // Request in the lookup pipeline. Its key stays at its port until the handshake, and only the
+  // update stage holds a copy.
   typedef struct packed {
     logic [PortSelW-1:0] port;
-    req_t request;
+    logic [OpW-1:0] op;
     sig_t sig;
     logic hit;
     index_t index;
@@ -104,6 +106,7 @@ module gi_trk
   logic commit_valid_q;
   stage_t update_q;
   logic update_valid_q;
+  req_t update_request_q;
   logic update_gone;
   logic admit;
   logic key_write;
@@ -122,24 +125,25 @@ module gi_trk
     .Ports  (Ports),
     .SigW   (SigW)
   ) u_lookup (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .req_valid      (req_valid),
-    .req            (req),
-    .port_sig       (port_sig),
-    .req_ready      (req_ready),
-    .live           (live),
-    .entry_sig      (entry_sig),
-    .killed_valid_q (killed_valid_q),
-    .killed_index_q (killed_index_q),
-    .key_write      (key_write),
-    .key_write_index(key_write_index),
-    .admit          (admit),
-    .commit_valid_q (commit_valid_q),
-    .commit_q       (commit_q),
-    .update_valid_q (update_valid_q),
-    .update_q       (update_q),
-    .update_gone    (update_gone)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .req_valid       (req_valid),
+    .req             (req),
+    .port_sig        (port_sig),
+    .req_ready       (req_ready),
+    .live            (live),
+    .entry_sig       (entry_sig),
+    .killed_valid_q  (killed_valid_q),
+    .killed_index_q  (killed_index_q),
+    .key_write       (key_write),
+    .key_write_index (key_write_index),
+    .admit           (admit),
+    .commit_valid_q  (commit_valid_q),
+    .commit_q        (commit_q),
+    .update_valid_q  (update_valid_q),
+    .update_q        (update_q),
+    .update_request_q(update_request_q),
+    .update_gone     (update_gone)
   );
 
   //--------------------------------------------------------------------------------------------
@@ -154,8 +158,8 @@ module gi_trk
   logic update_allocates;
   logic commit_allocates;
 
-  assign update_allocates = update_valid_q && update_q.request.op != TrkLookup;
-  assign commit_allocates = commit_q.request.op != TrkLookup;
+  assign update_allocates = update_valid_q && update_q.op != TrkLookup;
+  assign commit_allocates = commit_q.op != TrkLookup;
 
   assign admit = commit_valid_q
               && (!commit_allocates
@@ -237,7 +241,7 @@ module gi_trk
   assign same_cycle_kill = |(retire & on_request);
   assign request_hit     = update_q.hit && !update_gone && !same_cycle_kill;
   assign exact           = request_hit && update_q.key_equal;
-  assign found           = update_valid_q && update_q.request.op == TrkLookup && exact && !ambiguous[update_q.index];
+  assign found           = update_valid_q && update_q.op == TrkLookup && exact && !ambiguous[update_q.index];
   assign mark_ambiguous  = update_allocates && exact;
   assign collision       = update_allocates && request_hit && !update_q.key_equal;
   assign wants_entry     = update_allocates && !request_hit;
@@ -444,7 +448,7 @@ module gi_trk
       cnt.refused_collision <= collision;
       cnt.ambiguous         <= mark_ambiguous;
       cnt.lookup_hit        <= found;
-      cnt.lookup_miss       <= update_valid_q && update_q.request.op == TrkLookup && !found;
+      cnt.lookup_miss       <= update_valid_q && update_q.op == TrkLookup && !found;
       cnt.stale             <= EventCountW'($countones(stale));
       cnt.retired           <= EventCountW'($countones(retire));
       cnt.aged              <= age_out;
@@ -469,21 +473,24 @@ module gi_trk
     end
   end
 
+  // One answer register serves every port, because a port reads rsp only with its rsp_valid
+  rsp_t answer;
+
   always_ff @(posedge clk) begin
     answer_port_q   <= update_q.port;
     answer_handle_q <= allocate || found;
     answer_index_q  <= allocate ? allocate_index : update_q.index;
-    for (int port = 0; port < Ports; port++) begin
-      if (answer_valid_q && answer_port_q == PortSelW'(port)) begin
-        rsp[port]              <= '0;
-        rsp[port].handle_valid <= answer_handle_q;
-        if (answer_handle_q) begin
-          rsp[port].handle.gen   <= generation[answer_index_q];
-          rsp[port].handle.index <= answer_index_q;
-        end
+    if (answer_valid_q) begin
+      answer              <= '0;
+      answer.handle_valid <= answer_handle_q;
+      if (answer_handle_q) begin
+        answer.handle.gen   <= generation[answer_index_q];
+        answer.handle.index <= answer_index_q;
       end
     end
   end
+
+  assign rsp = {Ports{answer}};
 
   // The live count follows the counters, one cycle behind the entries
   always_ff @(posedge clk or negedge rst_n) begin
@@ -519,7 +526,7 @@ module gi_trk
 
   always_ff @(posedge clk) begin
     if (allocate) begin
-      shadow_key[allocate_index] <= update_q.request.key;
+      shadow_key[allocate_index] <= update_request_q.key;
     end
   end
 
@@ -563,9 +570,9 @@ module gi_trk
     sig_taken          = 1'b0;
     sig_taken_by_other = 1'b0;
     for (int entry = 0; entry < Entries; entry++) begin
-      if (live_after_egress[entry] && signature(shadow_key[entry]) == signature(update_q.request.key)) begin
+      if (live_after_egress[entry] && signature(shadow_key[entry]) == signature(update_request_q.key)) begin
         sig_taken = 1'b1;
-        if (shadow_key[entry] == update_q.request.key) begin
+        if (shadow_key[entry] == update_request_q.key) begin
           key_live  = 1'b1;
           key_entry = IndexW'(entry);
         end else begin
@@ -593,7 +600,7 @@ module gi_trk
 
   p_lookup_finds :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(update_valid_q && update_q.request.op == TrkLookup && key_live && !ambiguous[key_entry]
+    !(update_valid_q && update_q.op == TrkLookup && key_live && !ambiguous[key_entry]
       && !(found && update_q.index == key_entry)));
 
   // No duplication: a signature, and so a key, is live at most once, a lookup returns the
@@ -603,7 +610,7 @@ module gi_trk
 
   p_found_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(found && !(live_after_egress[update_q.index] && shadow_key[update_q.index] == update_q.request.key)));
+    !(found && !(live_after_egress[update_q.index] && shadow_key[update_q.index] == update_request_q.key)));
 
   for (genvar port = 0; port < Ports; port++) begin : g_port_checks
     p_slot_once :
@@ -636,7 +643,7 @@ module gi_trk
 
   a_lookup_finds :
   assert property (@(posedge clk) disable iff (!rst_n)
-    update_valid_q && update_q.request.op == TrkLookup && key_live && !ambiguous[key_entry]
+    update_valid_q && update_q.op == TrkLookup && key_live && !ambiguous[key_entry]
       |-> found && update_q.index == key_entry);
 
   a_alloc_unique :
@@ -644,7 +651,7 @@ module gi_trk
 
   a_found_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    found |-> live_after_egress[update_q.index] && shadow_key[update_q.index] == update_q.request.key);
+    found |-> live_after_egress[update_q.index] && shadow_key[update_q.index] == update_request_q.key);
 
   a_ambiguous_real :
   assert property (@(posedge clk) disable iff (!rst_n) mark_ambiguous |-> key_live);

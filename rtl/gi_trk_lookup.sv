@@ -2,7 +2,7 @@
 // its signature is compared with every live entry, the hit is encoded, its stored key fetched
 // and confirmed, and the request then waits at commit until the tracker admits it. A port whose
 // signature is already in the pipeline waits, and every stage drops a hit on an entry that the
-// last update freed.
+// last update freed. The key is read from the port, which holds it until the handshake.
 
 module gi_trk_lookup
   import gi_pkg::*;
@@ -40,6 +40,7 @@ module gi_trk_lookup
   output stage_t                               commit_q,
   output logic                                 update_valid_q,
   output stage_t                               update_q,
+  output req_t                                 update_request_q,
   output logic                                 update_gone
 );
 
@@ -106,8 +107,8 @@ module gi_trk_lookup
     pick = '0;
     for (int port = 0; port < Ports; port++) begin
       if (grant[port]) begin
-        pick.request = pick.request | req[port];
-        pick.sig     = pick.sig | port_sig[port];
+        pick.op  = pick.op | req[port].op;
+        pick.sig = pick.sig | port_sig[port];
       end
     end
     grant_wide            = '0;
@@ -137,6 +138,22 @@ module gi_trk_lookup
   index_t encode_index;
   index_t key_read_index;
   key_t stored_key;
+  key_t confirm_key;
+  req_t commit_request;
+
+  // Keys of the confirm and commit stages, from their ports, which hold them until the handshake
+  always_comb begin
+    confirm_key    = '0;
+    commit_request = '0;
+    for (int port = 0; port < Ports; port++) begin
+      if (confirm_q.port == PortSelW'(port)) begin
+        confirm_key = confirm_key | req[port].key;
+      end
+      if (commit_q.port == PortSelW'(port)) begin
+        commit_request = commit_request | req[port];
+      end
+    end
+  end
 
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
@@ -202,15 +219,16 @@ module gi_trk_lookup
       confirm_q.hit      <= fetch_q.hit && !fetch_gone;
       commit_q           <= confirm_q;
       commit_q.hit       <= confirm_q.hit && !confirm_gone;
-      commit_q.key_equal <= stored_key == confirm_q.request.key;
+      commit_q.key_equal <= stored_key == confirm_key;
     end else begin
       encode_q.hit  <= encode_q.hit && !encode_gone;
       fetch_q.hit   <= fetch_q.hit && !fetch_gone;
       confirm_q.hit <= confirm_q.hit && !confirm_gone;
       commit_q.hit  <= commit_q.hit && !commit_gone;
     end
-    update_q     <= commit_q;
-    update_q.hit <= commit_q.hit && !commit_gone;
+    update_q         <= commit_q;
+    update_q.hit     <= commit_q.hit && !commit_gone;
+    update_request_q <= commit_request;
   end
 
   // A held confirm stage reads its own key again, because the RAM output follows the address
@@ -223,7 +241,7 @@ module gi_trk_lookup
     .clk  (clk),
     .we   (key_write),
     .waddr(key_write_index),
-    .wdata(update_q.request.key),
+    .wdata(update_request_q.key),
     .raddr(key_read_index),
     .rdata(stored_key)
   );
@@ -232,8 +250,15 @@ module gi_trk_lookup
   // A request held at commit keeps its fields
   a_held_at_commit :
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid_q && !admit |=> commit_valid_q && $stable(
-      commit_q.request
+      {commit_q.port, commit_q.op, commit_q.sig}
   ));
+
+  // Every request in the pipeline before its handshake is held at its port
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!compare_valid_q || in_flight[compare_q.port]) && (!encode_valid_q || in_flight[encode_q.port])
+      && (!fetch_valid_q || in_flight[fetch_q.port]) && (!confirm_valid_q || in_flight[confirm_q.port])
+      && (!commit_valid_q || in_flight[commit_q.port]));
 `endif
 
 endmodule
