@@ -163,7 +163,7 @@ module gi_trk_formal
     for (int stage = 0; stage < Stages - 1; stage++) begin
       stage_key[stage] = req[stage_port[stage]].key;
     end
-    stage_key[Stages-1] = u_trk.u_lookup.update_request_q.key;
+    stage_key[Stages-1] = u_trk.u_lookup.update_key_q;
   end
   assign stage_hit = {
     u_trk.update_q.hit,

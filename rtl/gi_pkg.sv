@@ -502,14 +502,29 @@ package gi_pkg;
 
   // Widest vector that onehot_index takes. Narrower vectors are widened with zeros by the caller.
   localparam int unsigned OneHotW = 256;
+  localparam int unsigned OneHotIndexW = $clog2(OneHotW);
 
-  // Position of the set bit of a one-hot vector, 0 for none
+  // Positions whose number has a given bit set, one mask per bit of the number
+  function automatic logic [OneHotIndexW-1:0][OneHotW-1:0] onehot_masks();
+    logic [OneHotIndexW-1:0][OneHotW-1:0] masks;
+    for (int unsigned index_bit = 0; index_bit < OneHotIndexW; index_bit++) begin
+      for (int unsigned bit_index = 0; bit_index < OneHotW; bit_index++) begin
+        masks[index_bit][bit_index] = bit_index[index_bit];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [OneHotIndexW-1:0][OneHotW-1:0] OneHotMasks = onehot_masks();
+
+  // Position of the set bit of a one-hot vector, 0 for none. Each bit of the position is an OR
+  // over a mask, which also keeps simulation to a few vector operations.
   function automatic int unsigned onehot_index(input logic [OneHotW-1:0] onehot);
     int unsigned position;
     position = 0;
-    for (int unsigned bit_index = 0; bit_index < OneHotW; bit_index++) begin
-      if (onehot[bit_index]) begin
-        position = position | bit_index;
+    for (int unsigned index_bit = 0; index_bit < OneHotIndexW; index_bit++) begin
+      if (|(onehot & OneHotMasks[index_bit])) begin
+        position = position | (32'd1 << index_bit);
       end
     end
     return position;

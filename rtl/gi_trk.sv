@@ -106,7 +106,7 @@ module gi_trk
   logic commit_valid_q;
   stage_t update_q;
   logic update_valid_q;
-  req_t update_request_q;
+  key_t update_key_q;
   logic update_gone;
   logic admit;
   logic key_write;
@@ -120,30 +120,31 @@ module gi_trk
 
   gi_trk_lookup #(
     .req_t  (req_t),
+    .key_t  (key_t),
     .stage_t(stage_t),
     .Entries(Entries),
     .Ports  (Ports),
     .SigW   (SigW)
   ) u_lookup (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .req_valid       (req_valid),
-    .req             (req),
-    .port_sig        (port_sig),
-    .req_ready       (req_ready),
-    .live            (live),
-    .entry_sig       (entry_sig),
-    .killed_valid_q  (killed_valid_q),
-    .killed_index_q  (killed_index_q),
-    .key_write       (key_write),
-    .key_write_index (key_write_index),
-    .admit           (admit),
-    .commit_valid_q  (commit_valid_q),
-    .commit_q        (commit_q),
-    .update_valid_q  (update_valid_q),
-    .update_q        (update_q),
-    .update_request_q(update_request_q),
-    .update_gone     (update_gone)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .req_valid      (req_valid),
+    .req            (req),
+    .port_sig       (port_sig),
+    .req_ready      (req_ready),
+    .live           (live),
+    .entry_sig      (entry_sig),
+    .killed_valid_q (killed_valid_q),
+    .killed_index_q (killed_index_q),
+    .key_write      (key_write),
+    .key_write_index(key_write_index),
+    .admit          (admit),
+    .commit_valid_q (commit_valid_q),
+    .commit_q       (commit_q),
+    .update_valid_q (update_valid_q),
+    .update_q       (update_q),
+    .update_key_q   (update_key_q),
+    .update_gone    (update_gone)
   );
 
   //--------------------------------------------------------------------------------------------
@@ -526,7 +527,7 @@ module gi_trk
 
   always_ff @(posedge clk) begin
     if (allocate) begin
-      shadow_key[allocate_index] <= update_request_q.key;
+      shadow_key[allocate_index] <= update_key_q;
     end
   end
 
@@ -570,9 +571,9 @@ module gi_trk
     sig_taken          = 1'b0;
     sig_taken_by_other = 1'b0;
     for (int entry = 0; entry < Entries; entry++) begin
-      if (live_after_egress[entry] && signature(shadow_key[entry]) == signature(update_request_q.key)) begin
+      if (live_after_egress[entry] && signature(shadow_key[entry]) == signature(update_key_q)) begin
         sig_taken = 1'b1;
-        if (shadow_key[entry] == update_request_q.key) begin
+        if (shadow_key[entry] == update_key_q) begin
           key_live  = 1'b1;
           key_entry = IndexW'(entry);
         end else begin
@@ -610,7 +611,7 @@ module gi_trk
 
   p_found_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(found && !(live_after_egress[update_q.index] && shadow_key[update_q.index] == update_request_q.key)));
+    !(found && !(live_after_egress[update_q.index] && shadow_key[update_q.index] == update_key_q)));
 
   for (genvar port = 0; port < Ports; port++) begin : g_port_checks
     p_slot_once :
@@ -651,7 +652,7 @@ module gi_trk
 
   a_found_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    found |-> live_after_egress[update_q.index] && shadow_key[update_q.index] == update_request_q.key);
+    found |-> live_after_egress[update_q.index] && shadow_key[update_q.index] == update_key_q);
 
   a_ambiguous_real :
   assert property (@(posedge clk) disable iff (!rst_n) mark_ambiguous |-> key_live);

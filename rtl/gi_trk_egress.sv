@@ -114,10 +114,13 @@ module gi_trk_egress
 
   assign on_request = on_request_q;
 
-  for (genvar port = 0; port < Ports; port++) begin : g_select
-    assign index[port] = egr_q[port].handle.index[IndexW-1:0];
-    for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
-      assign entry_select[port][entry] = high_q[port][entry>>LowW] && low_q[port][entry%(2**LowW)];
+  // One process builds the whole decode, so a simulator wakes its readers once per change
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      index[port] = egr_q[port].handle.index[IndexW-1:0];
+      for (int entry = 0; entry < Entries; entry++) begin
+        entry_select[port][entry] = high_q[port][entry>>LowW] && low_q[port][entry%(2**LowW)];
+      end
     end
   end
 

@@ -8,6 +8,7 @@ module gi_trk_lookup
   import gi_pkg::*;
 #(
   parameter type req_t = gi_trk_req_t,
+  parameter type key_t = gi_trk_key_t,
   parameter type stage_t = logic,
   parameter int unsigned Entries = TrkEntries,
   parameter int unsigned Ports = NumPorts,
@@ -40,13 +41,12 @@ module gi_trk_lookup
   output stage_t                               commit_q,
   output logic                                 update_valid_q,
   output stage_t                               update_q,
-  output req_t                                 update_request_q,
+  output key_t                                 update_key_q,
   output logic                                 update_gone
 );
 
   localparam int unsigned PortSelW = (Ports > 1) ? $clog2(Ports) : 1;
 
-  typedef type (req[0].key) key_t;
   typedef logic [IndexW-1:0] index_t;
   typedef logic [SigW-1:0] sig_t;
   typedef logic [Ports-1:0] port_mask_t;
@@ -139,18 +139,18 @@ module gi_trk_lookup
   index_t key_read_index;
   key_t stored_key;
   key_t confirm_key;
-  req_t commit_request;
+  key_t commit_key;
 
   // Keys of the confirm and commit stages, from their ports, which hold them until the handshake
   always_comb begin
-    confirm_key    = '0;
-    commit_request = '0;
+    confirm_key = '0;
+    commit_key  = '0;
     for (int port = 0; port < Ports; port++) begin
       if (confirm_q.port == PortSelW'(port)) begin
         confirm_key = confirm_key | req[port].key;
       end
       if (commit_q.port == PortSelW'(port)) begin
-        commit_request = commit_request | req[port];
+        commit_key = commit_key | req[port].key;
       end
     end
   end
@@ -226,9 +226,9 @@ module gi_trk_lookup
       confirm_q.hit <= confirm_q.hit && !confirm_gone;
       commit_q.hit  <= commit_q.hit && !commit_gone;
     end
-    update_q         <= commit_q;
-    update_q.hit     <= commit_q.hit && !commit_gone;
-    update_request_q <= commit_request;
+    update_q     <= commit_q;
+    update_q.hit <= commit_q.hit && !commit_gone;
+    update_key_q <= commit_key;
   end
 
   // A held confirm stage reads its own key again, because the RAM output follows the address
@@ -241,7 +241,7 @@ module gi_trk_lookup
     .clk  (clk),
     .we   (key_write),
     .waddr(key_write_index),
-    .wdata(update_request_q.key),
+    .wdata(update_key_q),
     .raddr(key_read_index),
     .rdata(stored_key)
   );
