@@ -43,6 +43,7 @@ module gi_trk
   localparam int unsigned IndexW = $clog2(Entries);
   localparam int unsigned HandleIndexW = $bits(rsp[0].handle.index);
   localparam int unsigned GenW = $bits(rsp[0].handle.gen);
+  localparam int unsigned OpW = $bits(req[0].op);
   localparam int unsigned KeyW = $bits(req[0].key);
   localparam int unsigned SourceW = $bits(req[0].key.src_port_id);
   localparam int unsigned SourceChunks = (SourceW + HashW - 1) / HashW;
@@ -57,10 +58,11 @@ module gi_trk
   typedef logic [SigW-1:0] sig_t;
   typedef logic [Ports-1:0] port_mask_t;
 
-  // Request in the lookup pipeline
+  // Request in the lookup pipeline. Its key stays at its port until the handshake, and only the
+  // update stage holds a copy.
   typedef struct packed {
     logic [PortSelW-1:0] port;
-    req_t request;
+    logic [OpW-1:0] op;
     sig_t sig;
     logic hit;
     index_t index;
@@ -104,6 +106,7 @@ module gi_trk
   logic commit_valid_q;
   stage_t update_q;
   logic update_valid_q;
+  key_t update_key_q;
   logic update_gone;
   logic admit;
   logic key_write;
@@ -117,6 +120,7 @@ module gi_trk
 
   gi_trk_lookup #(
     .req_t  (req_t),
+    .key_t  (key_t),
     .stage_t(stage_t),
     .Entries(Entries),
     .Ports  (Ports),
@@ -139,6 +143,7 @@ module gi_trk
     .commit_q       (commit_q),
     .update_valid_q (update_valid_q),
     .update_q       (update_q),
+    .update_key_q   (update_key_q),
     .update_gone    (update_gone)
   );
 
@@ -154,8 +159,8 @@ module gi_trk
   logic update_allocates;
   logic commit_allocates;
 
-  assign update_allocates = update_valid_q && update_q.request.op != TrkLookup;
-  assign commit_allocates = commit_q.request.op != TrkLookup;
+  assign update_allocates = update_valid_q && update_q.op != TrkLookup;
+  assign commit_allocates = commit_q.op != TrkLookup;
 
   assign admit = commit_valid_q
               && (!commit_allocates
@@ -167,6 +172,7 @@ module gi_trk
   // Update, egress part
 
   index_t [Ports-1:0] egr_index;
+  logic [Ports-1:0][Entries-1:0] egr_select;
   port_mask_t stamp;
   port_mask_t read;
   port_mask_t finish;
@@ -174,6 +180,10 @@ module gi_trk
   port_mask_t retire;
   port_mask_t read_hit;
   port_mask_t on_request;
+  logic found;
+  logic allocate;
+  index_t allocate_index;
+  index_t expired_index;
 
   gi_trk_egress #(
     .egr_t  (egr_t),
@@ -182,27 +192,34 @@ module gi_trk
     .Ports  (Ports),
     .GenW   (GenW)
   ) u_egress (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .egr_valid    (egr_valid),
-    .egr          (egr),
-    .slot_valid   (slot_valid),
-    .slot         (slot),
-    .live         (live),
-    .generation   (generation),
-    .matched      (matched),
-    .port_done    (port_done),
-    .slot_stamped (slot_stamped),
-    .slot_read    (slot_read),
-    .request_index(commit_q.index),
-    .index        (egr_index),
-    .stamp        (stamp),
-    .read         (read),
-    .finish       (finish),
-    .stale        (stale),
-    .retire       (retire),
-    .read_hit     (read_hit),
-    .on_request   (on_request)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .egr_valid     (egr_valid),
+    .egr           (egr),
+    .slot_valid    (slot_valid),
+    .slot          (slot),
+    .live          (live),
+    .generation    (generation),
+    .matched       (matched),
+    .port_done     (port_done),
+    .slot_stamped  (slot_stamped),
+    .slot_read     (slot_read),
+    .request_index (commit_q.index),
+    .allocate      (allocate),
+    .allocate_index(allocate_index),
+    .found         (found),
+    .found_index   (update_q.index),
+    .killed_valid_q(killed_valid_q),
+    .age_index     (expired_index),
+    .index         (egr_index),
+    .entry_select  (egr_select),
+    .stamp         (stamp),
+    .read          (read),
+    .finish        (finish),
+    .stale         (stale),
+    .retire        (retire),
+    .read_hit      (read_hit),
+    .on_request    (on_request)
   );
 
   //--------------------------------------------------------------------------------------------
@@ -212,7 +229,6 @@ module gi_trk
   logic   same_cycle_kill;
   logic   request_hit;
   logic   exact;
-  logic   found;
   logic   mark_ambiguous;
   logic   collision;
   logic   wants_entry;
@@ -220,15 +236,13 @@ module gi_trk
   index_t retire_index;
   logic   freed_valid_q;
   index_t freed_index_q;
-  logic   allocate;
   logic   take_candidate;
   logic   refused_full;
-  index_t allocate_index;
 
   assign same_cycle_kill = |(retire & on_request);
   assign request_hit     = update_q.hit && !update_gone && !same_cycle_kill;
   assign exact           = request_hit && update_q.key_equal;
-  assign found           = update_valid_q && update_q.request.op == TrkLookup && exact && !ambiguous[update_q.index];
+  assign found           = update_valid_q && update_q.op == TrkLookup && exact && !ambiguous[update_q.index];
   assign mark_ambiguous  = update_allocates && exact;
   assign collision       = update_allocates && request_hit && !update_q.key_equal;
   assign wants_entry     = update_allocates && !request_hit;
@@ -275,7 +289,7 @@ module gi_trk
     end
     for (int port = 0; port < Ports; port++) begin
       for (int entry = 0; entry < Entries; entry++) begin
-        retire_onehot[entry] = retire_onehot[entry] || (retire[port] && !retire_seen && egr_index[port] == IndexW'(entry));
+        retire_onehot[entry] = retire_onehot[entry] || (retire[port] && !retire_seen && egr_select[port][entry]);
       end
       retire_seen = retire_seen || retire[port];
     end
@@ -308,7 +322,6 @@ module gi_trk
 
   // Aging comes last in its cycle
   logic expired;
-  index_t expired_index;
   logic age_out;
   logic [Entries-1:0] egress_freed;
   logic [Entries-1:0] freed;
@@ -327,7 +340,15 @@ module gi_trk
     .expired_index(expired_index)
   );
 
-  assign age_out = expired && live[expired_index] && !egress_freed[expired_index];
+  port_mask_t retire_at_expired;
+
+  always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      retire_at_expired[port] = retire[port] && egr_index[port] == expired_index;
+    end
+  end
+
+  assign age_out = expired && live[expired_index] && !(|retire_at_expired);
 
   //--------------------------------------------------------------------------------------------
   // Entry state
@@ -336,7 +357,7 @@ module gi_trk
     for (int entry = 0; entry < Entries; entry++) begin
       egress_freed[entry] = 1'b0;
       for (int port = 0; port < Ports; port++) begin
-        egress_freed[entry] = egress_freed[entry] || (retire[port] && egr_index[port] == IndexW'(entry));
+        egress_freed[entry] = egress_freed[entry] || (retire[port] && egr_select[port][entry]);
       end
     end
   end
@@ -359,7 +380,7 @@ module gi_trk
     end else begin
       for (int entry = 0; entry < Entries; entry++) begin
         for (int port = 0; port < Ports; port++) begin
-          if (egr_index[port] == IndexW'(entry)) begin
+          if (egr_select[port][entry]) begin
             if (finish[port]) begin
               port_done[entry][port] <= 1'b1;
             end
@@ -428,7 +449,7 @@ module gi_trk
       cnt.refused_collision <= collision;
       cnt.ambiguous         <= mark_ambiguous;
       cnt.lookup_hit        <= found;
-      cnt.lookup_miss       <= update_valid_q && update_q.request.op == TrkLookup && !found;
+      cnt.lookup_miss       <= update_valid_q && update_q.op == TrkLookup && !found;
       cnt.stale             <= EventCountW'($countones(stale));
       cnt.retired           <= EventCountW'($countones(retire));
       cnt.aged              <= age_out;
@@ -453,21 +474,24 @@ module gi_trk
     end
   end
 
+  // One answer register serves every port, because a port reads rsp only with its rsp_valid
+  rsp_t answer;
+
   always_ff @(posedge clk) begin
     answer_port_q   <= update_q.port;
     answer_handle_q <= allocate || found;
     answer_index_q  <= allocate ? allocate_index : update_q.index;
-    for (int port = 0; port < Ports; port++) begin
-      if (answer_valid_q && answer_port_q == PortSelW'(port)) begin
-        rsp[port]              <= '0;
-        rsp[port].handle_valid <= answer_handle_q;
-        if (answer_handle_q) begin
-          rsp[port].handle.gen   <= generation[answer_index_q];
-          rsp[port].handle.index <= answer_index_q;
-        end
+    if (answer_valid_q) begin
+      answer              <= '0;
+      answer.handle_valid <= answer_handle_q;
+      if (answer_handle_q) begin
+        answer.handle.gen   <= generation[answer_index_q];
+        answer.handle.index <= answer_index_q;
       end
     end
   end
+
+  assign rsp = {Ports{answer}};
 
   // The live count follows the counters, one cycle behind the entries
   always_ff @(posedge clk or negedge rst_n) begin
@@ -503,7 +527,7 @@ module gi_trk
 
   always_ff @(posedge clk) begin
     if (allocate) begin
-      shadow_key[allocate_index] <= update_q.request.key;
+      shadow_key[allocate_index] <= update_key_q;
     end
   end
 
@@ -547,9 +571,9 @@ module gi_trk
     sig_taken          = 1'b0;
     sig_taken_by_other = 1'b0;
     for (int entry = 0; entry < Entries; entry++) begin
-      if (live_after_egress[entry] && signature(shadow_key[entry]) == signature(update_q.request.key)) begin
+      if (live_after_egress[entry] && signature(shadow_key[entry]) == signature(update_key_q)) begin
         sig_taken = 1'b1;
-        if (shadow_key[entry] == update_q.request.key) begin
+        if (shadow_key[entry] == update_key_q) begin
           key_live  = 1'b1;
           key_entry = IndexW'(entry);
         end else begin
@@ -577,7 +601,7 @@ module gi_trk
 
   p_lookup_finds :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(update_valid_q && update_q.request.op == TrkLookup && key_live && !ambiguous[key_entry]
+    !(update_valid_q && update_q.op == TrkLookup && key_live && !ambiguous[key_entry]
       && !(found && update_q.index == key_entry)));
 
   // No duplication: a signature, and so a key, is live at most once, a lookup returns the
@@ -587,7 +611,7 @@ module gi_trk
 
   p_found_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(found && !(live_after_egress[update_q.index] && shadow_key[update_q.index] == update_q.request.key)));
+    !(found && !(live_after_egress[update_q.index] && shadow_key[update_q.index] == update_key_q)));
 
   for (genvar port = 0; port < Ports; port++) begin : g_port_checks
     p_slot_once :
@@ -620,7 +644,7 @@ module gi_trk
 
   a_lookup_finds :
   assert property (@(posedge clk) disable iff (!rst_n)
-    update_valid_q && update_q.request.op == TrkLookup && key_live && !ambiguous[key_entry]
+    update_valid_q && update_q.op == TrkLookup && key_live && !ambiguous[key_entry]
       |-> found && update_q.index == key_entry);
 
   a_alloc_unique :
@@ -628,7 +652,7 @@ module gi_trk
 
   a_found_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    found |-> live_after_egress[update_q.index] && shadow_key[update_q.index] == update_q.request.key);
+    found |-> live_after_egress[update_q.index] && shadow_key[update_q.index] == update_key_q);
 
   a_ambiguous_real :
   assert property (@(posedge clk) disable iff (!rst_n) mark_ambiguous |-> key_live);

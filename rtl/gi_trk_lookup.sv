@@ -2,12 +2,13 @@
 // its signature is compared with every live entry, the hit is encoded, its stored key fetched
 // and confirmed, and the request then waits at commit until the tracker admits it. A port whose
 // signature is already in the pipeline waits, and every stage drops a hit on an entry that the
-// last update freed.
+// last update freed. The key is read from the port, which holds it until the handshake.
 
 module gi_trk_lookup
   import gi_pkg::*;
 #(
   parameter type req_t = gi_trk_req_t,
+  parameter type key_t = gi_trk_key_t,
   parameter type stage_t = logic,
   parameter int unsigned Entries = TrkEntries,
   parameter int unsigned Ports = NumPorts,
@@ -40,37 +41,15 @@ module gi_trk_lookup
   output stage_t                               commit_q,
   output logic                                 update_valid_q,
   output stage_t                               update_q,
+  output key_t                                 update_key_q,
   output logic                                 update_gone
 );
 
   localparam int unsigned PortSelW = (Ports > 1) ? $clog2(Ports) : 1;
 
-  typedef type (req[0].key) key_t;
   typedef logic [IndexW-1:0] index_t;
   typedef logic [SigW-1:0] sig_t;
   typedef logic [Ports-1:0] port_mask_t;
-
-  function automatic logic [PortSelW-1:0] port_of(input port_mask_t onehot);
-    logic [PortSelW-1:0] port;
-    port = '0;
-    for (int index = 0; index < Ports; index++) begin
-      if (onehot[index]) begin
-        port = port | PortSelW'(index);
-      end
-    end
-    return port;
-  endfunction
-
-  function automatic index_t index_of(input logic [Entries-1:0] onehot);
-    index_t entry;
-    entry = '0;
-    for (int index = 0; index < Entries; index++) begin
-      if (onehot[index]) begin
-        entry = entry | IndexW'(index);
-      end
-    end
-    return entry;
-  endfunction
 
   // Stages
   logic pick_valid;
@@ -122,16 +101,20 @@ module gi_trk_lookup
     .grant(grant)
   );
 
+  logic [OneHotW-1:0] grant_wide;
+
   always_comb begin
     pick = '0;
     for (int port = 0; port < Ports; port++) begin
       if (grant[port]) begin
-        pick.request = pick.request | req[port];
-        pick.sig     = pick.sig | port_sig[port];
+        pick.op  = pick.op | req[port].op;
+        pick.sig = pick.sig | port_sig[port];
       end
     end
-    pick.port  = port_of(grant);
-    pick_valid = |grant;
+    grant_wide            = '0;
+    grant_wide[Ports-1:0] = grant;
+    pick.port             = PortSelW'(onehot_index(grant_wide));
+    pick_valid            = |grant;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -155,6 +138,22 @@ module gi_trk_lookup
   index_t encode_index;
   index_t key_read_index;
   key_t stored_key;
+  key_t confirm_key;
+  key_t commit_key;
+
+  // Keys of the confirm and commit stages, from their ports, which hold them until the handshake
+  always_comb begin
+    confirm_key = '0;
+    commit_key  = '0;
+    for (int port = 0; port < Ports; port++) begin
+      if (confirm_q.port == PortSelW'(port)) begin
+        confirm_key = confirm_key | req[port].key;
+      end
+      if (commit_q.port == PortSelW'(port)) begin
+        commit_key = commit_key | req[port].key;
+      end
+    end
+  end
 
   always_comb begin
     for (int entry = 0; entry < Entries; entry++) begin
@@ -162,8 +161,15 @@ module gi_trk_lookup
     end
   end
 
+  logic [OneHotW-1:0] encode_match_wide;
+
+  always_comb begin
+    encode_match_wide              = '0;
+    encode_match_wide[Entries-1:0] = encode_match_q;
+  end
+
   assign encode_any   = |encode_match_q;
-  assign encode_index = index_of(encode_match_q);
+  assign encode_index = IndexW'(onehot_index(encode_match_wide));
 
   always_comb begin
     encode_gone  = 1'b0;
@@ -213,7 +219,7 @@ module gi_trk_lookup
       confirm_q.hit      <= fetch_q.hit && !fetch_gone;
       commit_q           <= confirm_q;
       commit_q.hit       <= confirm_q.hit && !confirm_gone;
-      commit_q.key_equal <= stored_key == confirm_q.request.key;
+      commit_q.key_equal <= stored_key == confirm_key;
     end else begin
       encode_q.hit  <= encode_q.hit && !encode_gone;
       fetch_q.hit   <= fetch_q.hit && !fetch_gone;
@@ -222,6 +228,7 @@ module gi_trk_lookup
     end
     update_q     <= commit_q;
     update_q.hit <= commit_q.hit && !commit_gone;
+    update_key_q <= commit_key;
   end
 
   // A held confirm stage reads its own key again, because the RAM output follows the address
@@ -234,7 +241,7 @@ module gi_trk_lookup
     .clk  (clk),
     .we   (key_write),
     .waddr(key_write_index),
-    .wdata(update_q.request.key),
+    .wdata(update_key_q),
     .raddr(key_read_index),
     .rdata(stored_key)
   );
@@ -243,8 +250,15 @@ module gi_trk_lookup
   // A request held at commit keeps its fields
   a_held_at_commit :
   assert property (@(posedge clk) disable iff (!rst_n) commit_valid_q && !admit |=> commit_valid_q && $stable(
-      commit_q.request
+      {commit_q.port, commit_q.op, commit_q.sig}
   ));
+
+  // Every request in the pipeline before its handshake is held at its port
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!compare_valid_q || in_flight[compare_q.port]) && (!encode_valid_q || in_flight[encode_q.port])
+      && (!fetch_valid_q || in_flight[fetch_q.port]) && (!confirm_valid_q || in_flight[confirm_q.port])
+      && (!commit_valid_q || in_flight[commit_q.port]));
 `endif
 
 endmodule
