@@ -72,7 +72,15 @@ module gi_fifo #(
       end
     end
 
-    assign rdata = entry[rd_ptr];
+    // Read mux over the entries that exist, so a depth below a power of two has no read past the end
+    always_comb begin
+      rdata = entry[0];
+      for (int index = 1; index < Depth; index++) begin
+        if (32'(rd_ptr) == index) begin
+          rdata = entry[index];
+        end
+      end
+    end
     assign empty = (count == '0);
 
   end else begin : g_ram
