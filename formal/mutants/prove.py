@@ -11,6 +11,7 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 sys.path.insert(0, str(ROOT / "dv" / "mutants"))
 from draw import read_table  # noqa: E402
+from run import locate  # noqa: E402
 
 # An "equiv" row compares the module and its mutant with the equivalence passes, from any state
 # the two share. An "invariant" row proves by k-induction, on the module and on its mutant, the
@@ -66,9 +67,9 @@ def sources():
 def write_mutant(row, module, folder, rename):
     """The row's file with its fault applied, its module renamed when it sits beside the original."""
     lines = (ROOT / row["file"]).read_text().splitlines()
-    number = int(row["line"])
-    if lines[number - 1] != row["old"]:
-        raise SystemExit(f"{row['id']}: line {number} of {row['file']} no longer holds the old text")
+    number = locate(row)
+    if number is None:
+        raise SystemExit(f"{row['id']}: {row['file']} no longer holds the old text")
     lines[number - 1] = row["new"]
     text = "\n".join(lines) + "\n"
     if rename:
