@@ -56,6 +56,8 @@ PROOFS = {
         "depth": 4,
     },
     "M038": {"method": "equiv", "module": "gi_hdr_walk", "unpaired": ["beat_offset_after"]},
+    # The digit counter's width, at the digit counts of both instances
+    "M040": {"method": "equiv", "module": "gi_pdly_mul", "parameter_sets": [{"Digits": 5}, {"Digits": 6}]},
 }
 
 
@@ -79,10 +81,11 @@ def write_mutant(row, module, folder, rename):
     return target
 
 
-def read_side(files, top, name):
+def read_side(files, top, name, parameters=None):
     """Yosys commands that read one side, flatten it and name it."""
+    overrides = "".join(f" -G {key}={value}" for key, value in (parameters or {}).items())
     return [
-        f"read_slang -DSYNTHESIS {' '.join(map(str, files))} --top {top}",
+        f"read_slang -DSYNTHESIS {' '.join(map(str, files))} --top {top}{overrides}",
         f"prep -top {top}",
         "memory_map",
         "flatten",
@@ -94,11 +97,20 @@ def read_side(files, top, name):
 
 
 def prove_equiv(row, spec, folder, mutant):
+    # A module built with several parameter sets is proved once for each set
+    results = [prove_equiv_set(spec, folder, mutant, index, parameters)
+               for index, parameters in enumerate(spec.get("parameter_sets", [{}]))]
+    return all(proved for proved, _ in results), "; ".join(detail for _, detail in results)
+
+
+def prove_equiv_set(spec, folder, mutant, index, parameters):
     module = spec["module"]
+    folder = folder / f"set{index}"
+    folder.mkdir(exist_ok=True)
     unpaired = folder / "unpaired.txt"
     unpaired.write_text("".join(f"{name}\n" for name in spec.get("unpaired", [])))
-    script = read_side(sources(), module, "gold") + ["design -stash gold"]
-    script += read_side(sources() + [mutant], f"{module}_mutant", "gate")
+    script = read_side(sources(), module, "gold", parameters) + ["design -stash gold"]
+    script += read_side(sources() + [mutant], f"{module}_mutant", "gate", parameters)
     script += ["design -copy-from gold -as gold gold", f"equiv_make -blacklist {unpaired} gold gate equiv"]
     script += ["hierarchy -top equiv", "cd equiv"]
     script += [f"equiv_add {name}_gold {name}_gate[{bits}]" for name, bits in spec.get("pairs", {}).items()]
@@ -109,6 +121,8 @@ def prove_equiv(row, spec, folder, mutant):
     result = subprocess.run(["yosys", "-q", "-l", str(log), str(folder / "equiv.ys")], capture_output=True, text=True)
     counts = re.findall(r"Of those cells (\d+) are proven and (\d+) are unproven", log.read_text())
     detail = f"{counts[-1][0]} points proven, {counts[-1][1]} unproven" if counts else "no result, see equiv.log"
+    if parameters:
+        detail = f"{', '.join(f'{key}={value}' for key, value in parameters.items())}: {detail}"
     return result.returncode == 0, detail
 
 
