@@ -12,7 +12,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from draw import read_table  # noqa: E402
 from summary import TIMEOUT_EXIT, judge  # noqa: E402
 
-TREE = ["Makefile", "tools", "syn", "rtl", "dv"]
+TREE = ["Makefile", "tools", "syn", "rtl", "dv", "formal"]
 PROVED = "proved equivalent"
 MAX_WAIVED = 2
 
