@@ -660,7 +660,7 @@ Timing
 ~~~~~~
 
 The record of a received Pdelay message reaches the peer-delay logic ``E`` cycles after the last beat of its frame on
-``mac_rx`` (cycle ``L``). ``E`` is 4, or 3 for a frame that started on lane 4 and whose last beat holds 4 bytes or
+``mac_rx`` (cycle ``L``). ``E`` is 5, or 4 for a frame that started on lane 4 and whose last beat holds 4 bytes or
 fewer, because the realignment then adds no beat. An exchange completes in cycle ``L + E`` of the message that
 completes it.
 
@@ -798,8 +798,8 @@ start and fewer than ``SERVO_OUTLIER_RUN`` samples in a row were rejected. ``r``
 window and 0 otherwise. A pair that ends a window with ``t1 - t1a`` not positive takes 28 cycles instead of 134. With
 an idle engine the word is therefore in force from cycle ``L + E + 64 + 36 * c + 134 * r``. For example, a one-step
 Sync whose last beat is in cycle 1,000 on a port that started it on lane 0, with both thresholds set, an accepted
-sample before it and no rate window ending, sets the word in force from cycle 1,140, and the PHC's published time
-shows it from cycle 1,141 + ``RL``.
+sample before it and no rate window ending, sets the word in force from cycle 1,141, and the PHC's published time
+shows it from cycle 1,142 + ``RL``.
 
 A pair taken earlier holds the engine until the cycle in which it can take the next one. A pair of another domain
 holds it for 23 cycles, or 157 when it ends that domain's rate-ratio window (51 with ``t1 - t1a`` not positive), and

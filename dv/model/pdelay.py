@@ -295,7 +295,7 @@ class Requester:
 
 # Shared arithmetic for completed exchanges
 
-RECORD_DELAY = 4
+RECORD_DELAY = 5
 
 
 def record_delay(length: int, lane: int) -> int:
