@@ -21,6 +21,7 @@ module gi_rtc
 
   localparam int unsigned ResidenceW = ResidenceLimitW;
   localparam int unsigned StampHighW = FrtW - ResidenceW;
+  localparam int unsigned ResidenceHalfW = ResidenceW / 2;
   localparam int unsigned RateOffsetW = RrFracW;
   localparam int unsigned SumW = CfW + 2;
   localparam int unsigned TotalW = SumW + RrFracW;
@@ -96,7 +97,29 @@ module gi_rtc
   logic kind_turnaround;
   logic poison;
 
-  assign residence_low = {1'b0, request_q.eg_stamp[ResidenceW-1:0]} - {1'b0, request_q.in_stamp[ResidenceW-1:0]};
+  // The 40-bit subtraction runs as two halves, the upper one for a borrow of 0 and 1
+  // from the lower, because a single borrow chain does not fit the clock. A half with
+  // a borrow takes it below its lowest bit, so that it shares no partial sum with the
+  // other.
+  function automatic logic [ResidenceHalfW:0] subtract_half(
+      input logic [ResidenceHalfW-1:0] minuend, input logic [ResidenceHalfW-1:0] subtrahend, input logic borrow_in);
+    return (ResidenceHalfW + 1)'(({2'b00, minuend, 1'b0} - {2'b00, subtrahend, borrow_in}) >> 1);
+  endfunction
+
+  logic [ResidenceHalfW:0] residence_bottom;
+  logic [1:0][ResidenceHalfW:0] residence_top;
+
+  assign residence_bottom = subtract_half(
+      request_q.eg_stamp[ResidenceHalfW-1:0], request_q.in_stamp[ResidenceHalfW-1:0], 1'b0
+  );
+
+  for (genvar borrow = 0; borrow < 2; borrow++) begin : g_residence_top
+    assign residence_top[borrow] = subtract_half(
+        request_q.eg_stamp[ResidenceW-1:ResidenceHalfW], request_q.in_stamp[ResidenceW-1:ResidenceHalfW], 1'(borrow)
+    );
+  end
+
+  assign residence_low = {residence_top[residence_bottom[ResidenceHalfW]], residence_bottom[ResidenceHalfW-1:0]};
   assign eg_high = request_q.eg_stamp[FrtW-1:ResidenceW];
   assign in_high = request_q.in_stamp[FrtW-1:ResidenceW];
 
