@@ -35,6 +35,8 @@ module gi_div #(
   logic [   DenW-1:0] divisor;
   logic [ CountW-1:0] bits_left;
   logic               checking;
+  logic               top_lsb;
+  logic               shift_in;
   logic [PaddedW-1:0] shifted;
   logic [PaddedW-1:0] subtrahend;
   logic [PaddedW-1:0] difference;
@@ -44,8 +46,11 @@ module gi_div #(
 
   // The partial remainder stays below the divisor, so DenW + 1 bits hold the shifted value.
   // A zero divisor always fits and leaves an all-ones quotient, or overflow for a narrow one.
-  // The check cycle compares the numerator's upper bits, unshifted, with the divisor.
-  assign shifted    = checking ? PaddedW'(remainder) : PaddedW'({remainder, quotient[QuoW-1]});
+  // The check cycle compares the numerator's upper bits with the divisor. They are loaded one
+  // place down with their lowest bit aside, so that the check shifts like every other cycle
+  // and only the bit shifted in depends on checking, which keeps its fanout small.
+  assign shift_in   = checking ? top_lsb : quotient[QuoW-1];
+  assign shifted    = PaddedW'({remainder, shift_in});
   assign subtrahend = PaddedW'(divisor);
 
   // Each chunk is subtracted for both incoming borrows and the borrow ripples through the
@@ -107,16 +112,19 @@ module gi_div #(
 
   // Datapath
   always_ff @(posedge clk) begin
-    if (busy && !checking) begin
-      quotient <= {quotient[QuoW-2:0], fits};
-      if (fits) begin
+    if (busy) begin
+      if (!checking) begin
+        quotient <= {quotient[QuoW-2:0], fits};
+      end
+      if (fits && !checking) begin
         remainder <= trial;
       end else begin
-        remainder <= {remainder[DenW-2:0], quotient[QuoW-1]};
+        remainder <= {remainder[DenW-2:0], shift_in};
       end
-    end else if (start && !busy) begin
+    end else if (start) begin
       quotient  <= numerator[QuoW-1:0];
-      remainder <= Narrow ? DenW'(numerator[NumW-1-:TopW]) : '0;
+      remainder <= Narrow ? DenW'(numerator[NumW-1-:TopW] >> 1) : '0;
+      top_lsb   <= Narrow ? numerator[NumW-TopW] : 1'b0;
       divisor   <= denominator;
     end
   end
