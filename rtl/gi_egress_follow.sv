@@ -175,8 +175,7 @@ module gi_egress_follow
   logic [HighSumW-1:0] high_sum;
   logic [HighSumW-1:0] sum_high;
   logic [HalfW-1:0] sum_low;
-  logic [CfW-1:0] sum_cf;
-  logic [HalfW-1:0] sum_residence;
+  logic [HighSumW-1:0] high_base;
   sum_t sum;
 
   assign settled = hold_follow_up && hold_first && (state == FollowWait) && (open_writes == '0);
@@ -231,9 +230,8 @@ module gi_egress_follow
       slot_residence <= trk_slot.residence;
     end
     if (state == FollowLow) begin
-      low_sum       <= LowSumW'(base_low) + LowSumW'(slot_residence[HalfW-1:0]);
-      sum_cf        <= cf_in;
-      sum_residence <= slot_residence[CfW-1:HalfW];
+      low_sum   <= LowSumW'(base_low) + LowSumW'(slot_residence[HalfW-1:0]);
+      high_base <= {{2{cf_in[CfW-1]}}, cf_in[CfW-1:HalfW]} + {{2{slot_residence[CfW-1]}}, slot_residence[CfW-1:HalfW]};
     end
     if (state == FollowHigh) begin
       sum_high <= high_sum;
@@ -257,8 +255,8 @@ module gi_egress_follow
     end
   end
 
-  assign high_sum = {{2{sum_cf[CfW-1]}}, sum_cf[CfW-1:HalfW]} + {{2{sum_residence[HalfW-1]}}, sum_residence}
-                  + HighSumW'(low_sum[LowSumW-1:HalfW]);
+  // The upper halves are added beside the low half, so only its carry is left for the next cycle
+  assign high_sum = high_base + HighSumW'(low_sum[LowSumW-1:HalfW]);
 
   // Corrections wait here until their frame's last beat leaves the delay line
   logic value_empty;

@@ -160,13 +160,18 @@ module gi_egress_launch
   logic ahead_empty;
   beat_t ahead_head;
   logic [CountW-1:0] ahead_count;
+  logic push_open;
 
   assign consume      = dropping && hold_valid;
   assign hold_free    = start || hold_release;
   assign store_direct = take && ahead_empty && hold_free;
-  assign ahead_push   = take && !store_direct;
+  assign ahead_push   = push_open && ((fab_valid && fab_ready) || (gen_valid && gen_ready));
   assign ahead_pop    = hold_free && !ahead_empty;
   assign hold_load    = store_direct || ahead_pop;
+
+  // Only a beat inside a frame is queued, and a fabric frame is open only once synced, so the
+  // push is formed from state and the valid inputs come in last, off the wide take net.
+  assign push_open    = frame_open && !(ahead_empty && hold_free);
 
   gi_fifo #(
     .T    (beat_t),
@@ -265,25 +270,6 @@ module gi_egress_launch
     end
   end
 
-  // FCS lanes of a launched beat, where a last beat under four bytes puts some in the beat before
-  logic next_short;
-  logic [ByteCountW-1:0] next_bytes;
-
-  assign next_bytes  = keep_bytes(next_beat.keep);
-  assign next_short  = next_valid && next_beat.last && (next_bytes < ByteCountW'(FcsBytes));
-  assign launch_beat = hold_beat;
-
-  always_comb begin
-    launch_fcs_mask = '0;
-    launch_fcs_lane = hold_bytes[FcsLaneW-1:0];
-    if (hold_beat.last) begin
-      launch_fcs_mask = hold_beat.keep & ~(hold_beat.keep >> FcsBytes);
-    end else if (next_short) begin
-      launch_fcs_mask = {KeepW{1'b1}} << (FcsBytes + 32'(next_bytes));
-      launch_fcs_lane = next_bytes[FcsLaneW-1:0];
-    end
-  end
-
   // Wire accounting, in 2^-16 ns from the start of the slot decided now. Inside a frame the
   // count may go negative, because the MAC paces the frame's bytes from its start of frame and
   // a grant gap must not push the next start back. A negative count frees the wire as zero
@@ -318,13 +304,33 @@ module gi_egress_launch
   end
 
   // The decision takes three flags, formed a cycle ahead: the count is below zero, the count
-  // is below 2^20, and the low piece is a whole number of offset steps. The first two read the
-  // high piece for each carry the low piece may give, so the carry only selects between them.
+  // is below 2^20, and the offset of the next grant reaches the low piece. The first two read the
+  // high piece for each carry the low piece may give, so the carry only selects between them. The
+  // third compares the offset with each low piece the cycle may leave, and the start picks one.
+  function automatic logic offset_reaches(input logic [SubnsW-1:0] subns, input logic [WireLowW-1:0] low);
+    logic [WireLowW-SubnsShift-1:0] offset_steps;
+    logic [WireLowW-SubnsShift-1:0] low_steps;
+    offset_steps   = (WireLowW - SubnsShift)'(subns);
+    low_steps      = low[WireLowW-1:SubnsShift];
+    offset_reaches = (offset_steps >= low_steps) && ((low[SubnsShift-1:0] == '0) || (offset_steps != low_steps));
+  endfunction
+
   logic below_next;
   logic within_next;
+  logic reach_next;
   logic wire_below;
   logic wire_within;
-  logic wire_even;
+  logic wire_reach;
+
+  always_comb begin
+    if (start) begin
+      reach_next = offset_reaches(mac_slot_subns, wire_on_start[WireLowW-1:0]);
+    end else if (launch) begin
+      reach_next = offset_reaches(mac_slot_subns, wire_on_launch[WireLowW-1:0]);
+    end else begin
+      reach_next = offset_reaches(mac_slot_subns, wire_on_idle[WireLowW-1:0]);
+    end
+  end
 
   always_comb begin
     case (carry_next)
@@ -350,24 +356,18 @@ module gi_egress_launch
       wire_high   <= '0;
       wire_below  <= 1'b0;
       wire_within <= 1'b1;
-      wire_even   <= 1'b1;
+      wire_reach  <= 1'b1;
     end else begin
       wire_low    <= low_next;
       wire_carry  <= carry_next;
       wire_high   <= high_next;
       wire_below  <= below_next;
       wire_within <= within_next;
-      wire_even   <= (low_next[SubnsShift-1:0] == '0);
+      wire_reach  <= reach_next;
     end
   end
 
-  // The offset reaches a count below 2^20 at or past its whole steps, at them if none is left over
-  logic [WireLowW-SubnsShift-1:0] slot_steps;
-  logic [WireLowW-SubnsShift-1:0] low_steps;
-
-  assign slot_steps = (WireLowW - SubnsShift)'(slot_subns_q);
-  assign low_steps  = wire_low[WireLowW-1:SubnsShift];
-  assign wire_free  = wire_below || (wire_within && slot_steps >= low_steps && (wire_even || slot_steps != low_steps));
+  assign wire_free = wire_below || (wire_within && wire_reach);
 
   // Egress stamp of the slot granted in the cycle before. Lead time and port latency are added as
   // the grant is registered, and then the offset, each in two halves with the upper half formed
@@ -425,12 +425,32 @@ module gi_egress_launch
 
   assign underrun = (start && (frame_gap || source_gap)) || (source_gap && sending && !frame_gap);
 
-  // Beat in the hold register
+  // Beat in the hold register. It loads whenever the register frees, with a beat taken or not,
+  // so the fabric valid stays off the enable, and hold_valid marks a stale beat.
   always_ff @(posedge clk) begin
-    if (hold_load) begin
+    if (hold_free) begin
       hold_beat     <= next_beat;
       hold_bytes    <= keep_bytes(next_beat.keep);
       hold_wire_net <= beat_wire_net(keep_bytes(next_beat.keep), next_beat.last);
+    end
+  end
+
+  // FCS lanes of a launched beat, where a last beat under four bytes puts some in the beat before
+  logic next_short;
+  logic [ByteCountW-1:0] next_bytes;
+
+  assign next_bytes  = keep_bytes(next_beat.keep);
+  assign next_short  = next_valid && next_beat.last && (next_bytes < ByteCountW'(FcsBytes));
+  assign launch_beat = hold_beat;
+
+  always_comb begin
+    launch_fcs_mask = '0;
+    launch_fcs_lane = hold_bytes[FcsLaneW-1:0];
+    if (hold_beat.last) begin
+      launch_fcs_mask = hold_beat.keep & ~(hold_beat.keep >> FcsBytes);
+    end else if (next_short) begin
+      launch_fcs_mask = {KeepW{1'b1}} << (FcsBytes + 32'(next_bytes));
+      launch_fcs_lane = next_bytes[FcsLaneW-1:0];
     end
   end
 
@@ -602,6 +622,9 @@ module gi_egress_launch
 
   a_last_beat_leaves :
   assert property (@(posedge clk) disable iff (!rst_n) leaving_next |=> launch);
+
+  a_ahead_push :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_push == (take && !store_direct));
 
   a_ahead_not_first :
   assert property (@(posedge clk) disable iff (!rst_n) ahead_push |-> frame_open);
