@@ -40,18 +40,14 @@ module gi_parse_align
   logic direct_first_q;
   logic direct_error_q;
 
-  // Upper half of the last lane-4 beat
+  // Upper half of the previous beat
   logic [HalfW-1:0] hold_data_q;
   logic [HalfKeepW-1:0] hold_keep_q;
   logic hold_first_q;
   logic hold_error_q;
 
-  // Tail of a lane-4 frame whose last beat had bytes in the upper half
+  // Tail of a lane-4 frame whose last beat had bytes in the upper half, taken from the hold
   logic tail_valid_q;
-  logic [HalfW-1:0] tail_data_q;
-  logic [HalfKeepW-1:0] tail_keep_q;
-  logic tail_first_q;
-  logic tail_error_q;
 
   logic joined_valid;
   beat_t joined_beat;
@@ -65,13 +61,16 @@ module gi_parse_align
 
   // Lane-4 beat joined with the held upper half
   always_comb begin
-    joined_valid = lane4_beat && !first_q;
+    joined_valid = rx_valid && lane4_q && !first_q;
     joined_beat.data = {rx_beat.data[HalfW-1:0], hold_data_q};
     joined_beat.keep = {rx_beat.keep[HalfKeepW-1:0], hold_keep_q};
     joined_beat.last = rx_beat.last && !upper_bytes;
     tail_start = lane4_beat && rx_beat.last && (upper_bytes || first_q);
   end
 
+  // Every beat register loads on each valid beat and only the valid flags look at the start lane.
+  // The keep arrives late from the MAC, and its decode cannot also steer the wide enables and the
+  // output select in the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_q <= 1'b1;
@@ -85,36 +84,20 @@ module gi_parse_align
       hold_first_q <= 1'b0;
       hold_error_q <= 1'b0;
       tail_valid_q <= 1'b0;
-      tail_data_q <= '0;
-      tail_keep_q <= '0;
-      tail_first_q <= 1'b0;
-      tail_error_q <= 1'b0;
     end else begin
+      direct_valid_q <= rx_valid && !lane4;
+      tail_valid_q   <= tail_start;
+
       if (rx_valid) begin
         first_q <= rx_beat.last;
         lane4_q <= lane4;
-      end
-
-      direct_valid_q <= rx_valid && !lane4;
-      if (rx_valid && !lane4) begin
-        direct_beat_q  <= rx_beat;
+        direct_beat_q <= rx_beat;
         direct_first_q <= first_q;
         direct_error_q <= rx_error;
-      end
-
-      if (lane4_beat) begin
-        hold_data_q  <= rx_beat.data[DataW-1:HalfW];
-        hold_keep_q  <= rx_beat.keep[KeepW-1:HalfKeepW];
+        hold_data_q <= rx_beat.data[DataW-1:HalfW];
+        hold_keep_q <= rx_beat.keep[KeepW-1:HalfKeepW];
         hold_first_q <= first_q;
         hold_error_q <= rx_error;
-      end
-
-      tail_valid_q <= tail_start;
-      if (tail_start) begin
-        tail_data_q  <= rx_beat.data[DataW-1:HalfW];
-        tail_keep_q  <= rx_beat.keep[KeepW-1:HalfKeepW];
-        tail_first_q <= first_q;
-        tail_error_q <= rx_error;
       end
     end
   end
@@ -128,25 +111,25 @@ module gi_parse_align
       out_error <= 1'b0;
     end else begin
       out_valid <= joined_valid || tail_valid_q || direct_valid_q;
-      if (joined_valid) begin
-        out_beat  <= joined_beat;
-        out_first <= hold_first_q;
-        out_error <= hold_error_q || rx_error;
-      end else if (tail_valid_q) begin
-        out_beat.data <= {{HalfW{1'b0}}, tail_data_q};
-        out_beat.keep <= {{HalfKeepW{1'b0}}, tail_keep_q};
+      if (tail_valid_q) begin
+        out_beat.data <= {{HalfW{1'b0}}, hold_data_q};
+        out_beat.keep <= {{HalfKeepW{1'b0}}, hold_keep_q};
         out_beat.last <= 1'b1;
-        out_first <= tail_first_q;
-        out_error <= tail_error_q;
+        out_first <= hold_first_q;
+        out_error <= hold_error_q;
       end else if (direct_valid_q) begin
         out_beat  <= direct_beat_q;
         out_first <= direct_first_q;
         out_error <= direct_error_q;
+      end else if (joined_valid) begin
+        out_beat  <= joined_beat;
+        out_first <= hold_first_q;
+        out_error <= hold_error_q || rx_error;
       end
     end
   end
 
-  assign first_load = (joined_valid && hold_first_q) || (tail_valid_q && tail_first_q)
+  assign first_load = (joined_valid && hold_first_q) || (tail_valid_q && hold_first_q)
                     || (direct_valid_q && direct_first_q);
 
 `ifndef SYNTHESIS
