@@ -407,12 +407,24 @@ module gi_phc
   assign hist.frt   = {frt_history, frt_published};
   assign hist.phc   = {phc_history, to_stamp(published)};
 
-  // PPS rises in the first published cycle of a new seconds value
+  // PPS rises in the first published cycle of a new seconds value. The seconds compare is made a
+  // cycle early, one stage further up the line when it moves, so the edge leaves a flop.
   logic pps_edge;
+  logic sec_change;
   logic [PpsWidthW-1:0] pps_remaining;
   logic pps_pulse;
 
-  assign pps_edge = running && (lead_line[LeadDepth-2].sec != published.sec);
+  assign pps_edge = running && sec_change;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sec_change <= 1'b0;
+    end else if (running) begin
+      sec_change <= (lead_line[LeadDepth-3].sec != lead_line[LeadDepth-2].sec);
+    end else begin
+      sec_change <= (lead_line[LeadDepth-2].sec != published.sec);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
