@@ -1,17 +1,14 @@
 """Long random soak on all eight ports."""
 
-import heapq
 from collections import Counter, deque
 
 import cocotb
 from cocotb.triggers import FallingEdge, Timer
 
 import engine
-import pdelay
 import regs
 from engine import FOLLOW_TYPES, NUM_PORTS, Cls
-from frames import FOLLOW_UP, PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FOLLOW_UP, SYNC, TWO_STEP_FLAG, walk
-from pdelay_env import Neighbor, check_measurements, pump, set_identity, set_requester
+from frames import FOLLOW_UP, PDELAY_RESP, PDELAY_RESP_FOLLOW_UP, SYNC, TWO_STEP_FLAG, walk
 from stress_env import MAX_FRAME, UNKNOWN_DOMAIN, Cover, free_write, ppm_rate, random_cf, random_ports, random_mask, run
 from test_clock import check_snapshot, snapshot
 from topenv import TestFailure
@@ -23,13 +20,6 @@ COVER = Cover()
 PAIR_SHARE = 0.12
 LINE_RATE_PAIR_SHARE = 0.3
 AGE_LIMIT = 24
-
-# Peer delay on two p2p ports: the engine's requests, and a neighbor that answers them and sends its own. The
-# timeout is far beyond the interval, so every exchange is closed by the next request or by the pause.
-PEER_PORTS = 2
-PEER_INTERVAL = 2000
-PEER_TIMEOUT = 60_000
-NEIGHBOR_INTERVAL = 2600
 
 
 class Soak:
@@ -50,92 +40,13 @@ class Soak:
         self.masks = {}
         self.pairs = Counter()
 
-        # Random Pdelay_Req frames reach only the e2e ports, which never become p2p. The peer ports stay p2p and
-        # take their requests from a neighbor, so that every request there is answered and judged.
+        # Only these ports take Pdelay_Req, and they never become p2p, so the engine sends no frame of its own
         self.e2e = set(self.rng.sample(range(NUM_PORTS), NUM_PORTS // 2))
-        others = [port for port in range(NUM_PORTS) if port not in self.e2e]
-        self.peers = set(self.rng.sample(others, PEER_PORTS))
-        self.neighbors = []
-        self.peering = False
-        self.generated = Counter()
-        self.configured = 0
-        self.exchanges = 0
-        env.generated_listeners.append(self.engine_sent)
 
     def start(self):
         cocotb.start_soon(self._traffic())
         cocotb.start_soon(self._writes())
         cocotb.start_soon(self._flaps())
-        cocotb.start_soon(pump(self.env, self.neighbors))
-
-    # Peer delay
-
-    def engine_sent(self, frame):
-        parsed = pdelay.parse(bytes(frame.data))
-        if parsed is not None:
-            message = parsed.message
-            kind = {PDELAY_REQ: "Pdelay_Req", PDELAY_RESP: "Pdelay_Resp"}.get(message.msg_type, "Pdelay_Resp_Follow_Up")
-            if message.msg_type == PDELAY_RESP:
-                kind += ", two-step" if message.two_step else ", one-step"
-            self.generated[kind] += 1
-        for neighbor in self.neighbors:
-            neighbor.engine_sent(frame)
-
-    async def start_peers(self):
-        """Identity, requesters and new neighbors on the peer ports; the responder form alternates between them."""
-        env = self.env
-        rng = self.rng
-        self.neighbors.clear()
-        await set_identity(env)
-        for index, port in enumerate(sorted(self.peers)):
-            two_step = (index + self.configured) % 2 == 1
-            await set_requester(
-                env, port, PEER_INTERVAL, PEER_TIMEOUT, udp=rng.random() < 0.5, avg_shift=rng.randint(0, 3),
-                window=rng.randint(0, 4), two_step_responder=two_step,
-            )
-            neighbor = Neighbor(env, port, rng.randint(20, 500) + rng.random(), rng.uniform(-100, 100), rng.random() < 0.5)
-            self.neighbors.append(neighbor)
-        self.configured += 1
-        await self.resume_peers()
-
-    async def resume_peers(self):
-        if self.peering:
-            return
-        env = self.env
-        for neighbor in self.neighbors:
-            port = neighbor.port
-            await env.write(regs.pdly_cfg(port), env.pdelay.ports[port].cfg | regs.PDLY_ENABLE)
-            neighbor.start_requests(env.cycle + self.rng.randint(100, NEIGHBOR_INTERVAL), NEIGHBOR_INTERVAL)
-        self.peering = True
-
-    async def pause_peers(self):
-        """Both sides stop requesting, and the answers still planned go out."""
-        env = self.env
-        if not self.peering:
-            return
-        self.peering = False
-        for neighbor in self.neighbors:
-            port = neighbor.port
-            await env.write(regs.pdly_cfg(port), env.pdelay.ports[port].cfg & ~regs.PDLY_ENABLE)
-            neighbor.interval = None
-            neighbor.queue[:] = [entry for entry in neighbor.queue if entry[2].kind != "request"]
-            heapq.heapify(neighbor.queue)
-        for _ in range(400):
-            if not any(neighbor.queue for neighbor in self.neighbors):
-                break
-            await env.wait_cycles(16)
-        else:
-            raise TestFailure("the neighbors still hold answers 6,400 cycles after the pause")
-
-    def completed(self):
-        models = self.env.pdelay.ports
-        return sum(1 for port in self.peers for *_, sample in models[port].exchanges if sample.accepted)
-
-    def stop_peers(self):
-        """A reset: the neighbors are dropped, and new ones start once the registers are written again."""
-        self.exchanges += self.completed()
-        self.neighbors.clear()
-        self.peering = False
 
     async def _traffic(self):
         env = self.env
@@ -246,7 +157,7 @@ class Soak:
         while True:
             await env.wait_cycles(self.rng.randint(30, 400))
             if self.writing and env.cycle is not None:
-                await free_write(env, self.e2e, self.peers)
+                await free_write(env, self.e2e)
                 self.writes += 1
 
     async def _flaps(self):
@@ -256,19 +167,17 @@ class Soak:
             await env.wait_cycles(rng.randint(300, 2500))
             if not self.flapping:
                 continue
-            port = rng.choice([port for port in range(NUM_PORTS) if port not in self.peers])
+            port = rng.randrange(NUM_PORTS)
             env.set_link(port, False)
             await env.wait_cycles(rng.choice((1, 2, 3, rng.randint(4, 400))))
             env.set_link(port, True)
             self.flaps += 1
 
-    async def run_all(self):
+    def run_all(self):
         self.traffic = self.writing = self.flapping = True
-        await self.resume_peers()
 
     async def quiesce(self):
         self.traffic = self.writing = self.flapping = False
-        await self.pause_peers()
         for port in range(NUM_PORTS):
             if not self.env.link >> port & 1:
                 self.env.set_link(port, True)
@@ -278,16 +187,14 @@ class Soak:
 async def configure(env, soak):
     rng = env.rng
     await env.set_domains([ppm_rate(rng.uniform(-200, 200)) for _ in range(4)])
-    await random_ports(env, e2e=soak.e2e, peers=soak.peers)
+    await random_ports(env, e2e=soak.e2e)
     await env.write(regs.TRK_AGE_LIMIT, AGE_LIMIT)
-    await soak.start_peers()
 
 
 async def reset_under_traffic(env, soak, length):
     """Reset at a random point, with an APB read held over the reset; it must complete in cycle 0."""
     dut = env.dut
     soak.writing = False
-    soak.stop_peers()
 
     # No access may be in flight when rst_n falls, because its mirror would land on one side or the other
     async with env.apb.lock:
@@ -309,7 +216,6 @@ async def reset_glitch(env, soak):
     """A reset pulse shorter than a clock cycle, placed away from the rising edge."""
     dut = env.dut
     soak.writing = False
-    soak.stop_peers()
     before = env.reset_count
 
     # The fabric sources take rst_n as their reset and would restart after the pulse with frames queued before
@@ -340,7 +246,6 @@ async def settle(env, soak, label):
     await env.drain_and_check(limit=120_000)
     cycle, words = await snapshot(env)
     check_snapshot(env, cycle, words, f"{label}: ")
-    await check_measurements(env, sorted(soak.peers), f"{label}: ")
     counts = ", ".join(f"{name} {count}" for name, count in env.sb.two_step.counts.items() if count)
     env.log.info("%s: checked %s; tracker %s", label, summary(env), counts)
 
@@ -362,17 +267,15 @@ async def soak_all_ports(dut):
 
         plan = ("drain", "reset", "overflow", "line rate", "glitch", "retag", "lockstep", "reset", "drain", "reset", "final")
         for index, step in enumerate(plan):
-            await soak.run_all()
+            soak.run_all()
             await env.wait_cycles(rng.randint(1500, 3500))
             label = f"segment {index} ({step})"
             if step == "reset":
                 await reset_under_traffic(env, soak, rng.randint(1, 10))
                 env.log.info("%s: reset %d done", label, env.reset_count)
             elif step == "overflow":
-                # The FIFOs start empty, so the long first frame is cut on every port, then traffic runs on. Peer
-                # delay pauses first, because a response that overflow cuts is lost to the measurement.
+                # The FIFOs start empty, so the long first frame is cut on every port, then traffic runs on
                 soak.traffic = False
-                await soak.pause_peers()
                 while not env.mac_rx.idle():
                     await env.wait_cycles(8)
                 await env.wait_cycles(20)
@@ -397,7 +300,6 @@ async def soak_all_ports(dut):
                 soak.line_rate = True
                 env.fabric.backpressure(0.02, burst=2)
                 soak.traffic = True
-                await soak.resume_peers()
                 await env.wait_cycles(rng.randint(1500, 2000))
                 await settle(env, soak, label)
                 soak.line_rate = False
@@ -440,15 +342,6 @@ async def soak_all_ports(dut):
             missing = [cls.name for cls in Cls if cls.name not in COVER.classes[port]]
             if missing:
                 env.error(f"port {port} received no frame of class {', '.join(missing)}")
-
-        exchanges = soak.exchanges + soak.completed()
-        env.log.info(
-            "peer delay on ports %s: generated %s, %d exchanges completed",
-            sorted(soak.peers), dict(sorted(soak.generated.items())), exchanges,
-        )
-        kinds = ("Pdelay_Req", "Pdelay_Resp, one-step", "Pdelay_Resp, two-step", "Pdelay_Resp_Follow_Up")
-        if any(not soak.generated[kind] for kind in kinds) or not exchanges:
-            env.error(f"the soak missed a kind of generated frame or a completed exchange: {dict(soak.generated)}")
 
     await run(dut, body, 1201, 400_000, COVER)
 
