@@ -62,26 +62,35 @@ These work and are tested at the top level on both simulators:
 - Link-down discard of whole frames with an exact outcome for every frame (one free cycle only where a `link_up`
   change meets a clock edge), resynchronization after reset on the first beat with metadata, `engine_ready`.
 - Hardware clock with frequency word, slew, step with epoch, staged seconds carry, PPS, two captures and a snapshot
-  read; a free-running time base for all residences, peer-delay intervals and rate ratios.
+  read of the time and of each capture; a free-running time base for all residences, peer-delay intervals and rate
+  ratios.
 - APB4 registers with one wait state, registered outputs and no input-to-output path at any port: port modes and
   calibration, domain table and rate ratios, peer delay, servo and tracker settings and measurements, the clock
   commands, captures, link status, 24 saturating counters per port and 15 global counters.
 - Interrupts with write-one-to-clear status and an enable mask: PPS, captures, servo, tracker, receive and transmit
   errors, lost event records, and peer-delay updates and timeouts per port.
+- Peer-delay timing stated in cycles at the ports: when a response, a follow-up and a due request are ready to go,
+  when a measurement is published (at most 1,206 cycles for meanLinkDelay and 1,287 for neighborRateRatio with all 8
+  ports completing at once), and when an exchange is lost. The cycle in which the servo's new frequency word comes
+  into force is stated the same way.
 - The C register header is checked against the specification's tables and, through APB, against the design.
+- Proofs at reduced size of the tracker, the correction pipeline, the ingress queue, the hardware clock, the egress
+  launch and the rewriter, each property also checked as concurrent SVA in both simulators.
+- Line and branch coverage of every unit and the test plan's cover points, counted in the test runs themselves.
 
 ## Running
 
 | Command | What it does |
 |---|---|
-| `make ci` | the test command: lint, test, elab, formal, mutants and probes, every step even when one fails |
+| `make ci` | the test command: lint, test, coverage, elab, formal, mutants and probes in three parallel lanes, every step even when one fails |
 | `make lint` | Verilator `-Wall`, slang and the Verible format check on `rtl/gi.f` |
-| `make test` | every cocotb test module of `dv/tests/*` on the simulator and under Verilator, in parallel |
+| `make test` | every cocotb test module of `dv/tests/*` on the simulator and under Verilator (built with coverage), in parallel |
+| `make coverage` | merges the Verilator coverage and cover points of the last `make test` and checks them per unit against `dv/coverage/waivers.tsv` |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make formal` | the tracker's no-loss and no-duplication proof at reduced size with its cover traces, and the equivalence proofs of surviving mutant rows (`formal/mutants`) |
+| `make formal` | proofs at reduced size of the tracker, correction pipeline, ingress queue, hardware clock, egress launch and rewriter with their cover traces, and the equivalence proofs of surviving mutant rows (`formal/mutants`) |
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` of the units listed in `MUTANT_UNITS` |
 | `make probes` | the planted link-down faults of `dv/mutants/probes.tsv`, each of which the link test must catch |
-| `make synth` | synthesis of the whole design for ASAP7 at 425 MHz with its timing report (not part of `make ci`) |
+| `make synth` | synthesis of the whole design for ASAP7 at 425 MHz with its timing and per-unit area report (not part of `make ci`); `SYNTH_SEED=1` gives the second run |
 
 `.ci/run` installs the Debian and Python packages and runs `make ci`. The tools, their versions and which one runs
 each step are listed in [tools/README.rst](tools/README.rst).
@@ -112,22 +121,44 @@ took 36 min 39 s on 8 cores: 268 passed, 0 failed, no known failures.
 
 ## Known issues
 
-- Timing at 425 MHz is not met (`make synth`, slow corner, netlist timing, run after the register and tracker
-  changes): gi_parse -188.4 ps (ingress FCS), gi_egress -158.6 ps (wire accounting), the egress look-ahead queue
-  -129.4 ps from `mac_tx_slot_subns`, gi_trk -106.2 ps (generation update after an egress operation), gi_patch
-  -71.4 ps (FCS update). The layout estimate is +12.1 ps. Worst paths move by up to 100 ps between runs as synthesis
-  trades slack for area, and the tracker's path appeared after its lookup moved into a module of its own.
+- Timing at 425 MHz is met in one of two synthesis runs only (`make synth`, slow corner, netlist timing). Seed 1 ends
+  at +12.5 ps. Seed 0 ends at -46.0 ps in gi_rtc (the rate multiplier, `rate_offset_q` to `product_q`), -18.0 ps in
+  gi_trk (the generation update after an egress operation, +175.3 ps in seed 1), -13.5 ps in gi_regs (an APB write
+  into the clock command) and -11.0 ps in gi_servo (a partial product of the loop multiplier, +55.0 ps in seed 1).
+  The layout estimate is -26.3 and -23.0 ps. A split of the servo's partial products was tried and made seed 0 worse,
+  so it was not kept. Worst paths move by 100 ps and more between seeds, so paths with less margin than that are
+  not yet safe.
 - The ASAP7 RAM macros have typical-corner timing models only, and there are no simulation models for them, so no
   netlist with macros is simulated or checked for equivalence. Layout, equivalence checks and gate-level simulation
   (`make pnr`) are not built yet.
+- Synthesis keeps every module apart for the per-unit figures, while it still optimises across module borders. This
+  moved the totals by under 1% against a flat run, and single worst paths by as much as a change of seed does.
+- The soak with peer delay (`top/test_stress_peers.soak_with_peer_delay`) fails: after its link flaps and resets the
+  `trk_stale` counter reads 3 where the model expects 2. The case is not analysed yet, so it may be a fault of the
+  design or of the model. An earlier form of it, on the design before this merge, also missed a frame whose slot was
+  granted three cycles before a two-cycle link flap. The soak without peer delay passes. The soak keeps link flaps and
+  latency writes off its two peer-delay ports, because the model cannot place a generated frame discarded for a down
+  link there.
 - Mutant row M021 is waived: it changes which free tracker entry is reserved, which the ports show only as a
-  different handle value, and the specification leaves handle values free. Seven other survivors are proved
+  different handle value, and the specification leaves handle values free. Eight other survivors are proved
   equivalent in `make formal`. Four of those proofs show on the module alone that the changed value is never read
   before it is overwritten, because a direct miter of the two designs did not finish, and two of them rest on facts
   of the surrounding design: M029 on the servo enable being low in reset and the cycle after, M033 on every egress
-  beat but the last being full.
-- The mutant table holds 37 rows where the requirement names 30, because rows never leave and parse keeps 8 rows
-  against a share of 4.
+  beat but the last being full. The proof of M026 takes about 10 minutes on one core and gave no answer once on a
+  machine loaded far beyond its cores.
+- The mutant table holds 36 rows where the requirement names 30, because rows leave only when their line is gone and
+  parse keeps 8 rows against a share of 4.
+- The egress proof is bounded at 26 cycles: abc pdr had not finished after 25 minutes, and 26 cycles cover short
+  frames back to back and grant gaps inside a frame but not a full 16-beat look-ahead queue. Its beat-order property
+  has no simulator form. The rewriter's unchanged-frame property is bounded at 12 cycles (frames of up to 6 beats),
+  and the ingress queue is proved at 2 beats.
+- The correction pipeline's wait check, in a first form that counted the wait in the checker, fired only on the
+  commercial simulator in `rtc/test_reset`, on port 7 after each reset. The proof shows the bound holds, and the
+  committed form with `$past` passes on both simulators. The cause was not found.
+- Two cover bins cannot be hit, because only a non-negative residence and link delay are added to a correctionField
+  (`rtc/saturated_low`, `egress/saturated_low`). No test withholds or delays a two-step neighbour's
+  Pdelay_Resp_Follow_Up, so the bins `pdelay/timeout_no_follow_up` and `pdelay/timeout_late_follow_up` are never hit.
+  All four are listed with their reasons in `dv/coverage/waivers.tsv`.
 - The testbench wrappers hold assertions off until the first clock edge in reset. Under a random start state the
   engine's synchronized reset starts low and never falls, so the flops behind it keep random values until that edge,
   where an assertion would sample them.
@@ -135,35 +166,22 @@ took 36 min 39 s on 8 cores: 268 passed, 0 failed, no known failures.
   because the ports do not show the cycle of the residence write. Generated frames are judged by their grant cycle,
   because the cycle the engine takes them is not visible. No test makes a `link_up` change meet a clock edge, so the
   free cycle of that case is never exercised.
-- `pdly_evt_overflow` was never provoked (24 stray responses on each of 8 ports behind a completing exchange lost
-  nothing), so its counter and interrupt are only seen at 0.
 - The meeting of a tracker request and an egress operation on one entry is placed at its exact cycle only in the
   tracker's own testbench, because the top-level ports do not show those cycles.
-- The capture registers have no snapshot, so a capture between the reads of the four words mixes two stamps. The
-  specification gives the read sequence that avoids it.
 - tshark reports no FCS status behind a VLAN tag, so those frames are checked by `zlib.crc32` alone, and its PRP
   trailer heuristic and PTP sequence analysis are turned off, because the heuristic misread random message bytes as a
   trailer on 2 of 19,200 frames.
-- In `gi_patch` the CRC byte select for lanes 4 to 7 reaches past bit 31 outside the FCS mask. It is harmless, because
-  those lanes are masked, but it gives X in four-state simulation. Synthesis lint warns that `gi_ram_1r1w` at depths 6
-  and 48 can be read past its last entry, which its FIFO pointers never do.
 - A Follow_Up directly behind its Sync waits about 16 cycles longer than L + 4, because the residence is stored only at
   the Sync's last beat, so that a Sync poisoned by an underrun stores nothing.
-- The specification gives no bound on how long peer delay takes to publish a measurement or to answer. With all 8
-  ports completing together, NRR was seen up to about 1,100 cycles late, and a two-step Pdelay_Resp_Follow_Up up to
-  about 1,140 cycles after its Pdelay_Resp, so a neighbour with a timeout under about 2,000 cycles would time out.
-  Nor does it give the cycle in which a due Pdelay_Req becomes ready to go.
+- With the registered MAC grant, the frame after a one-beat frame is taken one cycle later than before, and with a
+  fabric gap inside a frame the empty slot is the one of the beat before the missing beat. The launch uses the grant
+  before its register once, to free the hold register for the next frame's first beat.
 - neighborRateRatio uses `t3 + CF_follow_up`, which is the responder's time only if the responder carries exactly
   the fraction of t3 in that field.
-- The servo tests take the cycle in which a new frequency word comes into force from the design's own snapshot and
-  run one seed. The cycle in which `RR_MEAS` takes a new ratio is found by reading, so that check shows repeatability
-  only.
-- The soak keeps Pdelay_Req off peer-to-peer ports, so generated frames are not mixed into it. They are covered by the
-  peer-delay suites, `top/test_corners`, `top/test_link` and `top/test_wire`.
+- The cycle in which `RR_MEAS` takes a new ratio is found by reading, so that check shows repeatability only.
 - A 4-bit handle generation lets a stale handle alias its entry after 16 reuses, which the handle format allows.
 - R of 2^40 or more cannot be reached at the top level in simulated time. The limit is tested at the correction
   pipeline's own testbench only.
-- Line and branch coverage is not run yet.
 
 ## Layout
 
