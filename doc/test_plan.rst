@@ -86,12 +86,12 @@ Top level
        stamp dropped, every frame against the model; every egress frame of this run and of a mixed two-step and
        peer-delay run written to a capture file, its FCS checked with ``zlib.crc32`` and 57 fields per frame decoded
        by tshark's PTP dissector compared with the model
-   * - soak
+   * - soak (``test_stress``, ``test_stress_peers``)
      - all 8 ports with every frame shape and class, jumbo frames, zero-idle bursts, register writes, link flaps and
-       resets at random points, every frame and counter against the model; two p2p ports run peer delay against
-       neighbours throughout, so that the engine's Pdelay_Req, its Pdelay_Resp in both forms and its
-       Pdelay_Resp_Follow_Up meet fabric frames under queueing and backpressure, each judged bit for bit, with
-       ``MEAN_LINK_DELAY`` and ``NRR`` checked at every quiet point
+       resets at random points, every frame and counter against the model; in ``test_stress_peers`` two p2p ports
+       also run peer delay against neighbours throughout, so that the engine's Pdelay_Req, its Pdelay_Resp in both
+       forms and its Pdelay_Resp_Follow_Up meet fabric frames under queueing and backpressure, each judged bit for
+       bit, with ``MEAN_LINK_DELAY`` and ``NRR`` checked at every quiet point
    * - corners
      - the correctionField at every reachable beat and lane, last beats of 1 to 8 bytes, tag ages 15 and 16,
        sub-cycle offsets at both ends, stamps that wrap, duplicate and unknown domains, Pdelay frames on p2p and
