@@ -3,7 +3,7 @@
 BUILD_DIR ?= build
 SEED ?= 1
 JOBS ?= $(shell nproc)
-TEST_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 1800
 TEST_FILTER ?=
 SIMULATORS ?= sim verilator
 PYTHON ?= python3

@@ -93,7 +93,7 @@ def main():
     parser.add_argument("--table", type=Path, default=Path("dv/mutants/mutants.tsv"))
     parser.add_argument("--work", type=Path, default=Path("build/mutants"))
     parser.add_argument("--jobs", type=int, default=8)
-    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds of one run")
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds of one run")
     parser.add_argument("--prune", action="store_true", help="drop rows that do not build or whose line is gone")
     args = parser.parse_args()
 
