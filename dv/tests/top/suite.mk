@@ -11,13 +11,8 @@ SUITE_MODULES  := test_regs test_clock test_pair test_all_ports test_correction 
                   test_servo_lock_two_step_fast test_servo test_servo_response test_rate_ratio \
                   test_header test_irq \
                   test_wire test_meet
-# The soak with peer delay reads trk_stale one above the model after its link flaps and resets, not analysed yet.
-# The locked-slave modules and the two bound tests of peer-delay timing stay listed until a full run shows them
-# passing on both simulators after the specification's record delay was corrected.
-SUITE_KNOWN    := test_stress_peers.soak_with_peer_delay \
-                  test_pdelay_timing.answers_all_ports test_pdelay_timing.measurements_all_ports \
-                  test_servo_lock.lock_one_step test_servo_lock_slow.lock_one_step_slow \
-                  test_servo_lock_two_step.lock_two_step test_servo_lock_two_step_fast.lock_two_step_fast
+# The soak with peer delay reads trk_stale one above the model after its link flaps and resets, not analysed yet
+SUITE_KNOWN    := test_stress_peers.soak_with_peer_delay
 
 # Coverage closure
 SUITE_MODULES  += test_cover_frames
