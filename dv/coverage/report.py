@@ -29,7 +29,8 @@ def unit_of(path):
     path = Path(path)
     parts = path.parts
     if "rtl" not in parts:
-        return "" if "dv" in parts or "verilator" in parts else None
+        # Testbench wrappers and the property checkers that the suites bind into the design
+        return "" if "dv" in parts or "verilator" in parts or "formal" in parts else None
     if "common" in parts or path.name == "gi_pkg.sv":
         return "common"
     match = re.fullmatch(r"gi_([a-z]+)(_[a-z0-9_]+)?\.sv", path.name)
