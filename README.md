@@ -108,8 +108,8 @@ each step are listed in [tools/README.rst](tools/README.rst).
 | peer-delay timing, all 8 ports at once (`make test`, `top/test_pdelay_timing`) | every request, answer and follow-up ready in the cycle the specification gives; measurements of 8 ports closing ratio windows together taken 143 cycles apart, the last `NRR` readable 1,145 cycles after completion; lost exchanges counted exactly | the specification's cycle for each |
 | locked slave clock, four grandmasters (`make test`, `top/test_servo_lock`, `_slow`, `_two_step`, `_two_step_fast`) | locked at interval 1 (after one step) in every case; peak true offset over 64 intervals 2.107 ns (one-step, +100 ppm), 2.661 ns (one-step, -100 ppm), 2.464 ns (two-step, -100 ppm), 2.212 ns (two-step, +100 ppm); every frequency word in force in the cycle the specification gives | lock within 32 intervals, peak within 6 ns |
 | servo step response (`make test`, `top/test_servo_response`) | largest offset error against the loop analysis 0.0010 ns (offset step) and 0.0001 ns (frequency step) | the response of the analysis |
-| peer delay on every port (`make test`, `top/test_pdelay`) | after 16 exchanges meanLinkDelay within 0.059 ns and neighborRateRatio within 0.023 ppm, links of 20 to 500 ns, neighbours within 100 ppm | 0.5 ns and 0.2 ppm |
-| two engines back to back (`make test`, `pdelay_pair/test_pdelay_pair`) | meanLinkDelay within 0.044 ns, neighborRateRatio within 0.022 ppm | 0.2 ppm after 16 exchanges |
+| peer delay on every port (`make test`, `top/test_pdelay`) | after 16 exchanges meanLinkDelay within 0.067 ns and neighborRateRatio within 0.024 ppm, links of 20 to 500 ns, neighbours within 100 ppm | 0.5 ns and 0.2 ppm |
+| two engines back to back (`make test`, `pdelay_pair/test_pdelay_pair`) | meanLinkDelay within 0.010 ns, neighborRateRatio within 0.026 ppm | 0.2 ppm after 16 exchanges |
 | start of frame after back-to-back short frames (`make test`, `top/test_linerate`) | every start meets the wire rule, mean 0.70 cycles after the earliest allowed | no start before the wire is free |
 | synthesis at 425 MHz, slow corner, two seeds (`make synth`, `make synth SYNTH_SEED=1`) | worst setup slack by netlist timing -46.0 ps (seed 0, gi_rtc) and +12.5 ps (seed 1); layout estimate -26.3 and -23.0 ps; 766,393 cells, 188,856 registers, 124,244 um2, 12 RAM macros; 0 input-to-output paths; per unit in `syn/README.rst` | no negative slack in either seed, no input-to-output path |
 | use case 5, all 8 ports at line rate (`make test`, `top/test_wire.line_rate_all_ports`) | 19,200 event frames received 20 wire bytes apart, 0 stamps dropped, every record and egress frame equal to the model; every transmit start with frames waiting in the first slot the wire rule allows | no stamp dropped |
