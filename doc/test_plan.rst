@@ -42,6 +42,11 @@ Top level
      - Sync and Delay_Req over Layer 2 and UDP/IPv4, 0, 1 and 2 VLAN tags, IPv4 options, lane-0 and lane-4 starts, one
        port pair and then all 8 ports; every correctionField equal to the model and every frame passing the FCS check;
        calibration, asymmetry, link delay and rr away from 1 applied; correctionField negative and near saturation
+   * - short pair (``test_short_pair``)
+     - from an unknown start, every control output known (neither X nor Z) in each cycle from the first rising edge
+       that samples ``rst_n`` high through cycle 63, and ``engine_ready`` rising in cycle 0; then the register setup
+       of ports 0 and 1, four one-step shapes each way and a two-step Sync with its Follow_Up each way, with the
+       counters and the tracker read back. It is short enough for the gate-level run of ``make gates``
    * - time base
      - a seconds rollover of the PHC, a PHC step and a frequency change inside a residence leave the correction as the
        free-running time gives it; snapshot, captures and PPS against the model
