@@ -15,17 +15,18 @@ VERIBLE_FORMAT ?= verible-verilog-format
 MUTANT_UNITS ?= parse egress patch phc rtc regs common trk pdly servo
 
 RTL_FILES := $(shell cat rtl/gi.f)
-FORMAT_FILES := $(shell find rtl dv/tb -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)
+FORMAT_FILES := $(shell find rtl dv/tb dv/gate -name '*.sv' -o -name '*.svh' 2>/dev/null | sort)
 SUITES ?= $(sort $(patsubst dv/tests/%/suite.mk,%,$(wildcard dv/tests/*/suite.mk)))
 TEST_DIR := $(BUILD_DIR)/test
 
-.PHONY: all ci ci-step lint lint-verilator lint-slang lint-format lint-filelist elab synth test test-runs coverage mutants \
-  probes clean FORCE
+.PHONY: all ci ci-step lint lint-verilator lint-slang lint-format lint-filelist elab synth gates test test-runs \
+  coverage mutants probes clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test elab
 
 include tools/flow.mk
+include tools/gates.mk
 
 # Every step runs, so one report shows everything that fails. The steps go in three lanes side by side, each
 # step's output in its own log, shown in a fixed order once all are done. The mutant lane gets half the jobs so
@@ -97,6 +98,28 @@ elab:
 
 synth:
 	@$(synth_run)
+
+# Gate-level simulation of the netlist of the last make synth, with the ASAP7 cell models and the RAM macro models
+# of dv/gate (not part of make ci). The RTL with the macros in place runs the same test first.
+
+GATE_DIR := $(BUILD_DIR)/gates
+GATE_TEST := top/test_short_pair
+GATE_TOPLEVEL := gi_top_tb
+GATE_NETLIST = $(SYNTH_DIR)/$(SYNTH_TOP).v
+GATE_REPORT = $(SYNTH_DIR)/report.txt
+GATE_DEFINES = $(SYNTH_DEFINES)
+GATE_MODELS := $(sort $(wildcard dv/gate/*.sv))
+GATE_CELLS = $(addprefix $(ASAP7_DIR)/verilog/stdcell/, \
+  asap7sc7p5t_AO_RVT_TT_201020.v \
+  asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+  asap7sc7p5t_OA_RVT_TT_201020.v \
+  asap7sc7p5t_SEQ_RVT_TT_220101.v \
+  asap7sc7p5t_SIMPLE_RVT_TT_201020.v)
+GATE_RTL_SOURCES = rtl/gi.f $(GATE_MODELS) dv/tb/gi_top_tb.sv
+GATE_NETLIST_SOURCES = $(filter %_pkg.sv,$(RTL_FILES)) $(GATE_NETLIST) $(GATE_MODELS) dv/tb/gi_top_tb.sv
+
+gates:
+	@$(gates_run)
 
 # Formal proofs of the units at reduced size, reachability of their cover points, and the
 # equivalence proofs of surviving mutants. The unit proofs run side by side, each on one core,
@@ -172,11 +195,11 @@ GPI_USERS = $(eval GPI_USERS := $(shell $(PYTHON) -m cocotb_tools.config --libpy
   $(PYTHON) -m cocotb_tools.config --pygpi-entry-point))$(GPI_USERS)
 PYGPI_PYTHON_BIN = $(eval PYGPI_PYTHON_BIN := $(shell $(PYTHON) -m cocotb_tools.config --python-bin))$(PYGPI_PYTHON_BIN)
 
-# $(call cocotb_env,SUITE/SIMULATOR/MODULE)
+# $(call cocotb_env,SUITE/SIMULATOR/MODULE[,RESULTS_DIR])
 cocotb_env = COCOTB_TEST_MODULES=$(call module_of,$(1)) \
   COCOTB_TOPLEVEL=$($(call suite_of,$(1)).top) \
   TOPLEVEL_LANG=verilog \
-  COCOTB_RESULTS_FILE=$(abspath $(TEST_DIR)/$(1)/results.xml) \
+  COCOTB_RESULTS_FILE=$(abspath $(or $(2),$(TEST_DIR)/$(1))/results.xml) \
   COCOTB_RANDOM_SEED=$(SEED) \
   COCOTB_ANSI_OUTPUT=0 \
   $(if $(TEST_FILTER),COCOTB_TEST_FILTER='$(TEST_FILTER)') \
