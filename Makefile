@@ -100,7 +100,8 @@ synth:
 	@$(synth_run)
 
 # Gate-level simulation of the netlist of the last make synth, with the ASAP7 cell models and the RAM macro models
-# of dv/gate (not part of make ci). The RTL with the macros in place runs the same test first.
+# of dv/gate (not part of make ci). A directed check of the models, and the same test on the RTL with the macros in
+# place, run first.
 
 GATE_DIR := $(BUILD_DIR)/gates
 GATE_TEST := top/test_short_pair
@@ -108,7 +109,8 @@ GATE_TOPLEVEL := gi_top_tb
 GATE_NETLIST = $(SYNTH_DIR)/$(SYNTH_TOP).v
 GATE_REPORT = $(SYNTH_DIR)/report.txt
 GATE_DEFINES = $(SYNTH_DEFINES)
-GATE_MODELS := $(sort $(wildcard dv/gate/*.sv))
+GATE_MODEL_TB := dv/gate/gi_macro_models_tb.sv
+GATE_MODELS := $(filter-out $(GATE_MODEL_TB),$(sort $(wildcard dv/gate/*.sv)))
 GATE_CELLS = $(addprefix $(ASAP7_DIR)/verilog/stdcell/, \
   asap7sc7p5t_AO_RVT_TT_201020.v \
   asap7sc7p5t_INVBUF_RVT_TT_201020.v \
