@@ -209,11 +209,16 @@ module gi_egress
   logic [1:0] launch_fcs_lane;
   logic follow_up_leave;
   logic follow_up_miss;
+  logic follow_up_down;
+  logic launch_link_up;
   logic residence_start;
 
   assign leave_allowed = !hold_follow_up || follow_up_leave;
   assign leave_drop    = hold_drop || (hold_follow_up && follow_up_miss);
   assign residence_start = start && hold_residence;
+
+  // A Follow_Up copy that saw the link down with its read in flight leaves as if the link were down
+  assign launch_link_up = link_up && !follow_up_down;
 
   gi_egress_launch #(
     .beat_t    (beat_t),
@@ -223,7 +228,7 @@ module gi_egress
   ) u_launch (
     .clk            (clk),
     .rst_n          (rst_n),
-    .link_up        (link_up),
+    .link_up        (launch_link_up),
     .frt_lead       (frt_lead),
     .tx_latency     (cfg.port[PortIndex].tx_latency),
     .fab_valid      (fab_valid),
@@ -331,6 +336,7 @@ module gi_egress
     .drop           (drop),
     .follow_up_leave(follow_up_leave),
     .follow_up_miss (follow_up_miss),
+    .follow_up_down (follow_up_down),
     .residence_start(residence_start),
     .rtc_rsp_valid  (rtc_rsp_valid),
     .rtc_rsp        (rtc_rsp),

@@ -3,7 +3,8 @@
 // of the delay line has passed. A Follow_Up copy with a handle waits in the hold register
 // until no residence write of the port is outstanding and its own header check is decided,
 // then reads its slot, and on a hit the corrected field is summed in two stages before it may
-// start. Every Follow_Up copy with a handle sends exactly one read or release.
+// start. Every Follow_Up copy with a handle sends exactly one read or release, and a copy that
+// sees the link down while its read is in flight leaves discarded.
 
 module gi_egress_follow
   import gi_pkg::*;
@@ -32,6 +33,7 @@ module gi_egress_follow
   input  logic                   drop,
   output logic                   follow_up_leave,
   output logic                   follow_up_miss,
+  output logic                   follow_up_down,
 
   // Residences of two-step Sync copies
   input  logic                   residence_start,
@@ -216,6 +218,23 @@ module gi_egress_follow
     end
   end
 
+  // A copy cannot leave while its read is in flight. If the link is down in that time, the copy
+  // is discarded once it may leave, even with the link up again, because it was handed over
+  // before the link came back and no longer waits for a residence write.
+  logic down_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      down_seen <= 1'b0;
+    end else if (take_follow_up || leaves) begin
+      down_seen <= 1'b0;
+    end else if (!link_up && ((state == FollowRead) || (state == FollowLow) || (state == FollowHigh))) begin
+      down_seen <= 1'b1;
+    end
+  end
+
+  assign follow_up_down = down_seen;
+
   // Follow_Up correction sat64(CF_in + residence + LD), low halves first. The low half of
   // CF_in + LD is ready long before the slot answer, because the copy waits at least three
   // cycles for it.
@@ -344,6 +363,9 @@ module gi_egress_follow
   a_start_summed :
   assert property (@(posedge clk) disable iff (!rst_n)
                    hold_follow_up && hold_first && start |-> (state == FollowReady) || (state == FollowPass));
+
+  a_down_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n) down_seen |-> !start);
 
   a_value_room :
   assert property (@(posedge clk) disable iff (!rst_n) start && (state == FollowReady) |-> !value_full);
