@@ -144,12 +144,24 @@ proof passed and M028 was killed by `top/test_servo`, each run on its own.
   job slots with the simulator runs and the mutant lane, and the longest simulator runs take 13 to 15 minutes each.
 - Synthesis keeps every module apart for the per-unit figures, while it still optimises across module borders. This
   moved the totals by under 1% against a flat run, and single worst paths by as much as a change of seed does.
-- The soak with peer delay (`top/test_stress_peers.soak_with_peer_delay`) fails: after its link flaps and resets the
-  `trk_stale` counter reads 3 where the model expects 2. The case is not analysed yet, so it may be a fault of the
-  design or of the model. An earlier form of it, on the design before this merge, also missed a frame whose slot was
-  granted three cycles before a two-cycle link flap. The soak without peer delay passes. The soak keeps link flaps and
-  latency writes off its two peer-delay ports, because the model cannot place a generated frame discarded for a down
-  link there.
+- The soak with peer delay (`top/test_stress_peers.soak_with_peer_delay`) fails on a fault of the model. In its lockstep
+  segment `trk_stale` reads 3 where the model expects 2 (cycles below count from the glitch reset before it). A two-step
+  Sync from port 2 went to port 4 only, and its Follow_Up to ports 1, 3 and 5, where each copy missed and was dropped.
+  The last of those reads retired the entry in cycle 7773, so the Sync copy's residence write on port 4 in cycle 7891
+  carried a stale handle, as the tracker rules ask. The model applies the operation of a dropped Follow_Up copy only
+  when the frame behind it has left the MAC, which here was a long frame whose last beat left in cycle 7974, so it
+  stamped the entry before it retired it. The same order occurs before the first reset, which clears the counters before
+  they are checked. An earlier form of the soak missed a frame whose slot was granted three cycles before a two-cycle
+  link flap. That run used a launch that started a frame in its grant cycle, which has since been replaced, and it was
+  not repeated. The soak without peer delay passes. The soak keeps link flaps and latency writes off its two peer-delay
+  ports, because the model cannot place a generated frame discarded for a down link there.
+- No test flaps the link while a Follow_Up copy's slot read is in flight, the five cycles before the copy may start.
+  A run of that case outside the suite showed every such copy discarded, as the link-down rules ask, but the model
+  bounds the start of a discarded Follow_Up copy as if it waited for no residence write, so it reported each discard
+  as an error.
+- A Follow_Up copy waits for every residence write still open on its port, not only for its own Sync's, because it
+  cannot tell which write is its own. Across a rise of `link_up` it can therefore be sent where the specification
+  names only its own Sync's write. The model accepts the copy sent there.
 - Mutant row M021 is waived: it changes which free tracker entry is reserved, which the ports show only as a
   different handle value, and the specification leaves handle values free. Eight other survivors are proved
   equivalent in `make formal`. Four of those proofs show on the module alone that the changed value is never read
