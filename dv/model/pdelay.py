@@ -389,6 +389,12 @@ class Arithmetic:
 MODE_MARGIN = 96
 # Cycles around the timeout within which a test cannot tell which side a response falls on
 TIMEOUT_MARGIN = 160
+# A due Pdelay_Req is taken this many cycles after its due cycle when nothing is in the way
+REQUEST_TAKE = 4
+# A request due this close to a check may still be on its way
+REQUEST_LATE = 600
+# A follow-up is taken at least this many cycles after the grant of its Pdelay_Resp's first slot
+FOLLOW_UP_TAKE = 40
 
 
 @dataclass
@@ -448,6 +454,8 @@ class PortModel:
         self.lagging = []
         self.jobs = []
         self.lost = []
+        self.disabled = None
+        self.link_discards = []
 
     # Configuration
 
@@ -471,11 +479,14 @@ class PortModel:
 
     def write_cfg(self, value: int, cycle: int):
         if value & 1 and not self.cfg & 1:
+            self.requests_left(self.disabled)
             self.cfg_cycle = cycle
+            self.disabled = None
             self.sent_since_enable = 0
             self.requester.first = True
         if self.cfg & 1 and not value & 1:
             self.close(cycle, self.owner.error)
+            self.disabled = cycle
         if (value ^ self.cfg) & 1:
             self.switched.append(cycle)
         self.requester.avg_shift = value >> 4 & 0xF
@@ -581,7 +592,11 @@ class PortModel:
             error(f"port {port} slot {slot}: generated frame without a Pdelay message {frame.hex()}")
             return
         message = parsed.message
+        grant = slot - self.owner.rl
+        if message.msg_type != PDELAY_RESP_FOLLOW_UP:
+            self.follow_ups_gone(grant)
         if message.msg_type == PDELAY_REQ:
+            self.requests_gone(grant)
             self.sent_request(frame, slot, stamps[-1], error)
         elif message.msg_type == PDELAY_RESP:
             self.sent_response(frame, parsed, slot, stamps, error)
@@ -632,6 +647,8 @@ class PortModel:
             request_message = entry.message
             if message.seq_id == request_message.seq_id and message.req_port_id == request_message.src_port_id:
                 break
+            if self.response_gone(entry, slot - self.owner.rl):
+                continue
             if not entry.maybe:
                 error(f"port {port}: Pdelay_Resp for sequenceId {message.seq_id}, expected {request_message.seq_id}")
                 return
@@ -688,6 +705,76 @@ class PortModel:
         while self.pending and self.pending[0].done:
             self.pending.popleft()
 
+    # Generated frames discarded for a down link
+
+    def link_low(self, first: int, last: int) -> bool:
+        return self.owner.link_low is not None and self.owner.link_low(self.port, first, last)
+
+    def link_discard(self, kind: str, cycle: int):
+        self.counts["tx_link_down_discard"] += 1
+        self.link_discards.append((kind, cycle))
+
+    def response_gone(self, entry, now: int) -> bool:
+        """A response that never left was discarded, if the link was down between its request's record and now."""
+        if entry.responded or not self.link_low(entry.record, now):
+            return False
+        if entry.maybe:
+            # A request the port may have refused leaves the discard count open
+            self.uncertain.add("tx_link_down_discard")
+            return False
+        self.link_discard("Pdelay_Resp", entry.record)
+        entry.done = True
+        self.pending.remove(entry)
+        return True
+
+    def follow_ups_gone(self, now: int):
+        """Nothing else starts between a Pdelay_Resp and its follow-up, so a follow-up still owed was discarded."""
+        while self.follow and self.link_low(self.follow[0].response_slot - self.owner.rl + FOLLOW_UP_TAKE, now):
+            entry = self.follow.popleft()
+            self.link_discard("Pdelay_Resp_Follow_Up", entry.response_slot)
+            entry.done = True
+            self.retire()
+
+    def due(self, number: int) -> int:
+        return self.cfg_cycle + 2 + number * self.interval
+
+    def requests_gone(self, grant: int):
+        """Requests due ahead of the one in the slot granted in cycle grant.
+
+        A request is taken before the next one falls due, or it waits and the two go as one. So one that did not
+        leave by then was discarded, if the link was down in its time.
+        """
+        if not self.enabled or not self.interval or self.cfg_cycle is None:
+            return
+        number = self.sent_since_enable + 1
+        while grant > self.due(number + 1) + REQUEST_TAKE and self.link_low(
+            self.due(number), self.due(number + 1) + REQUEST_TAKE
+        ):
+            self.link_discard("Pdelay_Req", self.due(number))
+            number += 1
+        self.sent_since_enable = number - 1
+
+    def requests_left(self, end):
+        """Requests due before cycle end that never left; those due while the link was down were discarded."""
+        if self.cfg_cycle is None or not self.interval or end is None:
+            return
+        number = self.sent_since_enable + 1
+        while self.due(number) + REQUEST_TAKE < end:
+            if not self.link_low(self.due(number), min(self.due(number + 1) + REQUEST_TAKE, end)):
+                break
+            if self.due(number + 1) + REQUEST_TAKE > end and self.disabled is not None:
+                # The requester stopped while this one may still have been on its way
+                self.uncertain.add("tx_link_down_discard")
+            self.link_discard("Pdelay_Req", self.due(number))
+            number += 1
+        self.sent_since_enable = number - 1
+
+    def finish_discards(self, now: int):
+        """Answers still owed at a quiet point were discarded where the link was down since their request."""
+        self.follow_ups_gone(now)
+        for entry in [entry for entry in self.pending if not entry.done]:
+            self.response_gone(entry, now)
+
     def waiting(self) -> list:
         """Requests that must still be answered."""
         return [entry for entry in self.pending if not entry.done and not entry.maybe]
@@ -698,6 +785,8 @@ class PortModel:
         if exchange is not None and not exchange.done and now - exchange.left >= self.timeout + TIMEOUT_MARGIN:
             exchange.timed_out = exchange.done = True
             self.counts["pdly_timeouts"] += 1
+        self.finish_discards(now)
+        self.requests_left(self.disabled if self.disabled is not None else now - REQUEST_LATE)
         for entry in list(self.pending):
             if entry.maybe and not entry.responded:
                 self.pending.remove(entry)
@@ -714,6 +803,7 @@ class PeerDelay:
         self.ipv4 = 0
         self.ports = [PortModel(self, port) for port in range(num_ports)]
         self.arithmetic = Arithmetic(num_ports)
+        self.link_low = None
         self.unsure_ports = {}
 
     def write(self, address: int, value: int, cycle: int):
@@ -746,3 +836,7 @@ class PeerDelay:
 
     def idle(self) -> bool:
         return not any(model.waiting() or model.follow for model in self.ports)
+
+    def finish_discards(self, now: int):
+        for model in self.ports:
+            model.finish_discards(now)

@@ -1155,6 +1155,7 @@ class TopEnv:
         self.slew_word = 0
         self.reset_count = 0
         self.pdelay = pdelay.PeerDelay(NUM_PORTS, READY_LATENCY, self.error)
+        self.pdelay.link_low = self.link_low
         self.latency_history = [{"rx": [(-1, 0)], "tx": [(-1, 0)]} for _ in range(NUM_PORTS)]
         self.generated_listeners = []
 
@@ -1274,6 +1275,7 @@ class TopEnv:
         self.cfg = Config()
         self.step_sec = self.step_ns = self.slew_word = 0
         self.pdelay = pdelay.PeerDelay(NUM_PORTS, READY_LATENCY, self.error)
+        self.pdelay.link_low = self.link_low
         self.latency_history = [{"rx": [(-1, 0)], "tx": [(-1, 0)]} for _ in range(NUM_PORTS)]
         self.link_start = self.link
         self.link_edges = [[] for _ in range(NUM_PORTS)]
@@ -1524,6 +1526,12 @@ class TopEnv:
             level = up
         return level
 
+    def link_low(self, port, first, last):
+        """True if a slot grant in some cycle from first to last sees the synchronized link_up low."""
+        if self.link_seen(port, first, 1) is False:
+            return True
+        return any(not up and first < edge + 2 <= last for edge, up in self.link_edges[port])
+
     def watch_handover(self, n):
         """Cycle of each first beat taken on fab_tx, given to the oldest scoreboard frame still without one."""
         dut = self.dut
@@ -1578,6 +1586,7 @@ class TopEnv:
             progress = now
             if quiet > settle:
                 self.sb.finish_discards()
+                self.pdelay.finish_discards(self.cycle)
             await ClockCycles(self.dut.clk, 1)
         else:
             raise TestFailure(
