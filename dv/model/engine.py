@@ -523,8 +523,8 @@ class TwoStep:
         slot = entry.slots[port]
         return slot.residence if slot.stamped and not slot.read else None
 
-    def launched(self, port: int, record: Record | None, expected: Egress, cycle: int):
-        """A copy left the port, or was dropped there."""
+    def launched(self, port: int, record: Record | None, expected: Egress, cycle: int, earliest: int | None = None):
+        """A copy left the port, or was dropped there; earliest bounds the cycle the engine took it."""
         entry = getattr(record, "tracked", None)
         if entry is None:
             return
@@ -534,17 +534,17 @@ class TwoStep:
             if expected.stamp is not None:
                 self.tracker.stamp(entry, port, expected.stamp, cycle)
         elif expected.action in (CORRECT, DROP):
-            self.tracker.read(entry, port, mask, cycle)
+            self.tracker.read(entry, port, mask, cycle, earliest)
         else:
-            self.tracker.release(entry, port, mask, cycle)
+            self.tracker.release(entry, port, mask, cycle, earliest)
 
-    def discarded(self, port: int, record: Record | None, cycle: int):
-        """A copy was discarded for a down link."""
+    def discarded(self, port: int, record: Record | None, cycle: int, earliest: int | None = None):
+        """A copy was discarded for a down link, no earlier than cycle earliest."""
         entry = getattr(record, "tracked", None)
         if entry is None or (record.cls == Cls.PTP and record.msg_type not in FOLLOW_TYPES):
             return
         self.advance(cycle)
-        self.tracker.release(entry, port, getattr(record, "dest_mask", 1 << port), cycle)
+        self.tracker.release(entry, port, getattr(record, "dest_mask", 1 << port), cycle, earliest)
 
 
 # Hardware clock

@@ -95,6 +95,8 @@ class Entry:
     ended: int | None = None
     handle: int | None = None
     slots: list = field(default_factory=lambda: [Slot() for _ in range(NUM_PORTS)])
+    done_at: dict = field(default_factory=dict)
+    operations: list = field(default_factory=list)
 
     def __str__(self):
         state = "live" if self.live else f"{self.end} in cycle {self.ended}"
@@ -118,6 +120,7 @@ class Tracker:
         self.by_signature = {}
         self.history = []
         self.counts = dict.fromkeys(COUNTERS, 0)
+        self.maybe_stale = 0
 
     # State
 
@@ -184,36 +187,45 @@ class Tracker:
         self.counts["trk_stale"] += 1
         return True
 
-    def _done(self, entry: Entry, port: int, mask: int, cycle: int):
+    def _done(self, entry: Entry, port: int, mask: int, cycle: int, earliest: int | None = None):
         entry.done |= 1 << port
+        entry.done_at[port] = cycle if earliest is None else min(earliest, cycle)
         if entry.matched and not mask & ~entry.done:
             self._end(entry, "retired", cycle)
+            if earliest is not None:
+                # The copy may have finished its port as early as earliest, so the entry may have retired ahead of
+                # operations taken since, which then were stale
+                since = max(entry.done_at[other] for other in range(NUM_PORTS) if mask >> other & 1)
+                self.maybe_stale += sum(1 for when in entry.operations[:-1] if when > since)
 
     def stamp(self, entry: Entry, port: int, residence: int, cycle: int) -> bool:
         """Residence of the Sync copy on a port; False for a stale handle."""
         if self._stale(entry):
             return False
+        entry.operations.append(cycle)
         slot = entry.slots[port]
         slot.stamped = True
         slot.residence = residence
         return True
 
-    def read(self, entry: Entry, port: int, mask: int, cycle: int) -> SlotAnswer:
-        """Slot read of the Follow_Up copy on a port."""
+    def read(self, entry: Entry, port: int, mask: int, cycle: int, earliest: int | None = None) -> SlotAnswer:
+        """Slot read of the Follow_Up copy on a port; earliest bounds the read of a copy that left no frame."""
         if self._stale(entry):
             return SlotAnswer(False, 0, stale=True)
+        entry.operations.append(cycle)
         slot = entry.slots[port]
         hit = slot.stamped and not slot.read
         slot.read = True
         answer = SlotAnswer(hit, slot.residence if hit else 0)
-        self._done(entry, port, mask, cycle)
+        self._done(entry, port, mask, cycle, earliest)
         return answer
 
-    def release(self, entry: Entry, port: int, mask: int, cycle: int) -> bool:
+    def release(self, entry: Entry, port: int, mask: int, cycle: int, earliest: int | None = None) -> bool:
         """Follow_Up copy dropped, discarded or passed untouched on a port; False for a stale handle."""
         if self._stale(entry):
             return False
-        self._done(entry, port, mask, cycle)
+        entry.operations.append(cycle)
+        self._done(entry, port, mask, cycle, earliest)
         return True
 
     # Aging

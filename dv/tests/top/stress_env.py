@@ -390,6 +390,7 @@ class StressScoreboard(Scoreboard):
         super().flush()
         self.two_step.set_age_limit(0)
         self.two_step.tracker.counts = dict.fromkeys(TRACKER_COUNTERS, 0)
+        self.two_step.tracker.maybe_stale = 0
         self.either = [0] * NUM_PORTS
         self.maybe_requests = {"alloc": 0, "lookup": 0}
 
@@ -558,7 +559,7 @@ class StressScoreboard(Scoreboard):
             # A discard and a drop both finish the port for the tracker
             self.discarded[port] += 1
             self.either[port] += 1
-            self.two_step.discarded(port, head.record, env.cycle or 0)
+            self.two_step.discarded(port, head.record, env.cycle or 0, head.handover)
             self.last_sent[port] = None
             env.cover.gone(True)
             return True
@@ -599,7 +600,7 @@ class StressScoreboard(Scoreboard):
         if record is not None and record.cls == Cls.PTP and record.two_step and record.msg_type in (SYNC, PDELAY_RESP):
             self.sync_launched(port, head, options, expected)
         else:
-            self.two_step.launched(port, record, expected, env.cycle or 0)
+            self.two_step.launched(port, record, expected, env.cycle or 0, head.handover)
         if expected.action != engine.POISON and fcs_ok(head.frame) and not fcs_ok(data):
             env.error(f"port {port}: frame fails the FCS check")
         if expected.action == engine.CORRECT:
@@ -712,6 +713,7 @@ class StressEnv(TopEnv):
             "trk_lookup_hit": lookups,
             "trk_lookup_miss": lookups,
             "trk_aged": aging + allocs,
+            "trk_stale": model.tracker.maybe_stale,
         }
         live = await self.read(regs.TRK_LIVE) & 0x1FF
         expected = model.tracker.live

@@ -850,7 +850,7 @@ class Scoreboard:
         cover.hit("egress/follow_up_dropped")
         self.env.count(port, expected.counts)
         self.checked[port][expected.action] += 1
-        self.two_step.launched(port, head.record, expected, self.env.cycle or 0)
+        self.two_step.launched(port, head.record, expected, self.env.cycle or 0, head.handover)
 
     def empty_slot(self, port, n):
         self.env.error(f"port {port} cycle {n}: granted slot inside a frame left empty")
@@ -891,7 +891,7 @@ class Scoreboard:
         self.cover_egress(head, expected)
         env.count(port, expected.counts)
         self.checked[port][expected.action] += 1
-        self.two_step.launched(port, head.record, expected, env.cycle or 0)
+        self.two_step.launched(port, head.record, expected, env.cycle or 0, head.handover)
         if expected.action != engine.POISON and fcs_ok(head.frame) and not fcs_ok(data):
             env.error(f"port {port}: frame fails the FCS check")
         if expected.action in (engine.CORRECT,):
@@ -914,7 +914,7 @@ class Scoreboard:
         cover.hit("egress/link_discard")
         self.discarded[port] += 1
         self.env.count(port, {"tx_link_down_discard": 1})
-        self.two_step.discarded(port, head.record, self.env.cycle or 0)
+        self.two_step.discarded(port, head.record, self.env.cycle or 0, head.handover)
         self.last_sent[port] = None
 
     def waits_for_residence(self, head):

@@ -144,6 +144,8 @@ class TwoStepEnv(TopEnv):
             expected = model.counts[name]
             if name == "trk_aged" and expected <= value <= expected + possible:
                 continue
+            if name == "trk_stale" and expected <= value <= expected + model.tracker.maybe_stale:
+                continue
             if value != expected:
                 self.error(f"counter {name} reads {value}, expected {expected}")
         return live
