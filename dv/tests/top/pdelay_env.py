@@ -192,6 +192,9 @@ class Neighbor:
         fu_cf = request.cf + fraction(t3)
         message = Message(PDELAY_RESP, seq_id, request.domain, TWO_STEP_FLAG, resp_cf, identity, t2 - fraction(t2), requester)
         self.send(start, pdelay.build(message, udp, self.mac, NEIGHBOR_IPV4))
+        if policy.get("no_follow_up"):
+            self.env.log.info("port %d: neighbor withholds the follow-up of %d", self.port, seq_id)
+            return
         follow = Message(pdelay.PDELAY_RESP_FOLLOW_UP, seq_id, request.domain, 0, fu_cf, identity, t3 - fraction(t3), requester)
         low, high = policy.get("follow_up_ns", self.follow_up_ns)
         later = ns_to_units(Fraction(self.rng.randrange(low * 256, high * 256), 256))
