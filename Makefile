@@ -248,5 +248,35 @@ mutants:
 probes:
 	$(PYTHON) dv/mutants/run.py --table dv/mutants/probes.tsv --units egress --jobs $(JOBS) --work $(BUILD_DIR)/probes
 
+# The soak with peer delay on further seeds, each on both simulators and each in a build folder of its own that
+# shares the Verilator model of the top-level suite (not part of make ci). The test's own seed takes the same
+# number, and no failure of the soak counts as known here.
+
+SOAK_SEEDS ?= 2 3 4 5
+SOAK_JOBS ?= 2
+SOAK_DIR := $(BUILD_DIR)/soak
+
+.PHONY: soak soak-runs
+
+soak:
+	@$(MAKE) --no-print-directory -k -j$(SOAK_JOBS) soak-runs || true
+	@failed=0; \
+	for seed in $(SOAK_SEEDS); do \
+	  result=$$(grep -h '^[0-9]* passed, [0-9]* failed$$' $(SOAK_DIR)/$$seed/soak.log 2>/dev/null | tail -1); \
+	  echo "  soak seed $$seed: $${result:-0 passed, 1 failed}, see $(SOAK_DIR)/$$seed/soak.log"; \
+	  case "$$result" in *", 0 failed") ;; *) failed=$$((failed + 1)) ;; esac; \
+	done; \
+	echo "$$(( $(words $(SOAK_SEEDS)) - failed )) passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+soak-runs: $(addprefix $(SOAK_DIR)/,$(addsuffix /soak.log,$(SOAK_SEEDS)))
+
+$(SOAK_DIR)/%/soak.log: $(TEST_DIR)/top/verilator.obj/Vtop FORCE
+	@mkdir -p $(@D)/test/top
+	@ln -sfn $(abspath $(TEST_DIR))/top/verilator.obj $(@D)/test/top/verilator.obj
+	@echo "  soak      seed $*"
+	@GI_SEED=$* $(MAKE) --no-print-directory test SUITES=top top.modules=test_stress_peers top.known= SEED=$* \
+	  BUILD_DIR=$(@D) JOBS=1 > $@ 2>&1 || true
+
 clean:
 	rm -rf $(BUILD_DIR)
