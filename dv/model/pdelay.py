@@ -609,6 +609,13 @@ class PortModel:
         expected = node.frame(request(node, self.seq_id), node.udp)
         if frame != expected:
             error(f"port {port} slot {slot}: Pdelay_Req differs\n  seen     {frame.hex()}\n  expected {expected.hex()}")
+        late = not self.enabled and self.due_before_stop(slot - self.owner.rl)
+        if late:
+            # Due before the requester stopped, it still leaves, but a response can only come after the stop, so
+            # it opens no exchange
+            self.counts["pdly_req_sent"] += 1
+            self.seq_id = (self.seq_id + 1) & 0xFFFF
+            return
         if not self.enabled or self.interval == 0:
             error(f"port {port} slot {slot}: Pdelay_Req from a port whose requester is disabled or has interval 0")
         elif self.cfg_cycle is not None:
@@ -753,6 +760,16 @@ class PortModel:
             self.link_discard("Pdelay_Req", self.due(number))
             number += 1
         self.sent_since_enable = number - 1
+
+    def due_before_stop(self, grant: int) -> bool:
+        """A request that fell due before the enable was cleared and had not left yet; it is taken as sent."""
+        if self.disabled is None or self.cfg_cycle is None or not self.interval:
+            return False
+        number = self.sent_since_enable + 1
+        if self.due(number) > self.disabled or grant - self.due(number) > REQUEST_LATE:
+            return False
+        self.sent_since_enable = number
+        return True
 
     def requests_left(self, end):
         """Requests due before cycle end that never left; those due while the link was down were discarded."""
