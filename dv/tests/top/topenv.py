@@ -1062,6 +1062,11 @@ class Scoreboard:
         log = env.mac_tx.sof_log[port]
         bounds = self.start_bounds(port, head.handover, len(log) + previous + 1)
         last = bounds[1] if bounds is not None else env.cycle or 0
+        if self.waits_for_residence(head):
+            # A Follow_Up copy with a handle reads its slot and is updated before it can start, and the ports show
+            # neither, so it may have been due to start as late as the frame that started behind it
+            behind = log[previous + 1][0] - env.mac_tx.rl if previous == -2 and log else env.cycle or 0
+            last = max(last, behind)
         if self.link_views(port, head.handover, last) == {True}:
             if not quiet:
                 env.error(
