@@ -3,6 +3,7 @@
 import cocotb
 
 import pdelay
+import regs
 from frames import SYNC
 from pdelay_env import set_identity, set_requester
 from test_pdelay_timing import BEATS, Peer, response_plan
@@ -16,9 +17,13 @@ PORT = 5
 # Cycles from the grant of the first slot to the cycle in which link_up falls; negative leads grant after the fall
 LEADS = (4, 3, 2, 1, -1, -2)
 WIDTHS = (1, 2)
+# A Follow_Up copy is also flapped while its beats pass the delay line to the MAC
+FOLLOW_UP_LEADS = (20, 16, 14, 12, 8) + LEADS
 
-# Cycles from a handover, or from the take of a generated frame, to the held-back grant
+# Cycles from a handover, or from the take of a generated frame, to the held-back grant. A Follow_Up copy is
+# held longer, because it reads its slot and is updated before it can start.
 HOLD = 12
+FOLLOW_UP_HOLD = 40
 
 
 def sent_by_rule(lead):
@@ -141,6 +146,85 @@ async def two_step_sync(dut):
         await env.check_counters(ports=(SOURCE, PORT))
 
     await run(dut, body, 1902, 60_000)
+
+
+@cocotb.test()
+async def follow_up(dut):
+    """A Follow_Up copy whose Sync left long before, granted around a short flap, leaves updated or is discarded.
+
+    The copy is held before launch for its update, so the flap also comes while it passes the delay line.
+    """
+
+    async def body(env):
+        rng = env.rng
+        await start(env)
+        grants = Grants(env, PORT)
+        for width in WIDTHS:
+            for lead in FOLLOW_UP_LEADS:
+                pair = Pair(SOURCE, rng.choice(DOMAINS), env.next_sequence(), source_identity(rng, SOURCE), udp=rng.random() < 0.5)
+                pair.follow_cf = rng.randrange(1 << 40)
+                pair.mask = 1 << PORT
+                env.send_pair_part(pair, False)
+                await env.drain()
+
+                before = counts(env)
+                dropped = env.expected_counts[PORT]["tx_follow_up_dropped"]
+                grants.hold()
+                env.send_pair_part(pair, True)
+                grant = await handover_after(env, PORT, env.cycle) + FOLLOW_UP_HOLD
+                await flap_at(env, grants, grant, lead, width)
+                grants.free()
+                await env.drain()
+                judge(env, "Follow_Up", lead, width, *before, grant)
+                if env.expected_counts[PORT]["tx_follow_up_dropped"] != dropped:
+                    env.error(f"Follow_Up, lead {lead}, flap of {width}: a copy was dropped")
+                live = await env.check_tracker()
+                if live:
+                    env.error(f"Follow_Up, lead {lead}, flap of {width}: TRK_LIVE reads {live} after the pair")
+        await env.check_counters(ports=(SOURCE, PORT))
+
+    await run(dut, body, 1905, 60_000)
+
+
+@cocotb.test()
+async def follow_up_in_preparation(dut):
+    """A flap while a Follow_Up copy is read and updated, with every slot granted: the copy leaves or is discarded.
+
+    Where the copy is sent, its start must come before cycle k + 2 of the fall. Either way the counters show one
+    outcome only, an update with tx_corrected and tx_launched or a discard with tx_link_down_discard.
+    """
+    names = ("tx_corrected", "tx_launched", "tx_link_down_discard")
+
+    async def body(env):
+        rng = env.rng
+        await start(env)
+        outcomes = []
+        for delay in range(4, 26, 2):
+            pair = Pair(SOURCE, rng.choice(DOMAINS), env.next_sequence(), source_identity(rng, SOURCE), udp=rng.random() < 0.5)
+            pair.follow_cf = rng.randrange(1 << 40)
+            pair.mask = 1 << PORT
+            env.send_pair_part(pair, False)
+            await env.drain()
+
+            before = {name: await env.read(regs.counter(PORT, name)) for name in names}
+            starts = len(env.mac_tx.sof_log[PORT])
+            env.send_pair_part(pair, True)
+            fall = await handover_after(env, PORT, env.cycle) + delay
+            env.plan_link(PORT, False, fall)
+            env.plan_link(PORT, True, fall + 2)
+            await env.drain()
+            after = {name: await env.read(regs.counter(PORT, name)) - before[name] for name in names}
+            sent = len(env.mac_tx.sof_log[PORT]) > starts
+            expected = (1, 1, 0) if sent else (0, 0, 1)
+            outcomes.append((delay, "sent" if sent else "discarded"))
+            if tuple(after[name] for name in names) != expected:
+                env.error(f"Follow_Up, fall {delay} cycles after its handover, {'sent' if sent else 'discarded'}: counters advanced by {after}")
+        env.log.info("Follow_Up outcomes by the cycles from handover to the fall: %s", outcomes)
+        if len({outcome for _, outcome in outcomes}) < 2:
+            env.error("the flaps did not reach both sides of the Follow_Up's start")
+        await env.check_counters(ports=(SOURCE, PORT))
+
+    await run(dut, body, 1906, 40_000)
 
 
 @cocotb.test()
