@@ -44,6 +44,7 @@ class Soak:
         self.kinds = Counter()
         self.writes = 0
         self.flaps = 0
+        self.peer_flaps = 0
         self.jumbo = 0.004
         self.line_rate = False
         self.follow = [deque() for _ in range(NUM_PORTS)]
@@ -58,6 +59,7 @@ class Soak:
         self.neighbors = []
         self.peering = False
         self.generated = Counter()
+        self.gone = Counter()
         self.configured = 0
         self.exchanges = 0
         env.generated_listeners.append(self.engine_sent)
@@ -131,9 +133,14 @@ class Soak:
         models = self.env.pdelay.ports
         return sum(1 for port in self.peers for *_, sample in models[port].exchanges if sample.accepted)
 
+    def count_discards(self):
+        for port in self.peers:
+            self.gone.update(kind for kind, _ in self.env.pdelay.ports[port].link_discards)
+
     def stop_peers(self):
         """A reset: the neighbors are dropped, and new ones start once the registers are written again."""
         self.exchanges += self.completed()
+        self.count_discards()
         self.neighbors.clear()
         self.peering = False
 
@@ -250,13 +257,23 @@ class Soak:
                 self.writes += 1
 
     async def _flaps(self):
+        """Links go down on every port, the peer ports included, where generated frames may be in flight."""
         env = self.env
         rng = self.rng
         while True:
             await env.wait_cycles(rng.randint(300, 2500))
             if not self.flapping:
                 continue
-            port = rng.choice([port for port in range(NUM_PORTS) if port not in self.peers])
+            port = rng.randrange(NUM_PORTS)
+            if port in self.peers:
+                # Most flaps there meet the engine's own Pdelay_Req as it falls due
+                model = env.pdelay.ports[port]
+                if rng.random() < 0.7 and model.enabled and model.interval and model.cfg_cycle is not None:
+                    due = model.due((env.cycle - model.cfg_cycle - 2) // model.interval + 1)
+                    await env.wait_cycles(max(1, due - rng.randint(0, 24) - env.cycle))
+                if not self.flapping or env.cycle is None:
+                    continue
+                self.peer_flaps += 1
             env.set_link(port, False)
             await env.wait_cycles(rng.choice((1, 2, 3, rng.randint(4, 400))))
             env.set_link(port, True)
@@ -442,10 +459,15 @@ async def soak_with_peer_delay(dut):
                 env.error(f"port {port} received no frame of class {', '.join(missing)}")
 
         exchanges = soak.exchanges + soak.completed()
+        soak.count_discards()
+        gone = soak.gone
         env.log.info(
-            "peer delay on ports %s: generated %s, %d exchanges completed",
-            sorted(soak.peers), dict(sorted(soak.generated.items())), exchanges,
+            "peer delay on ports %s: generated %s, %d exchanges completed, %d flaps on these ports, "
+            "discarded for a down link %s",
+            sorted(soak.peers), dict(sorted(soak.generated.items())), exchanges, soak.peer_flaps, dict(gone),
         )
+        if not soak.peer_flaps:
+            env.error("no link flap reached a peer-delay port")
         kinds = ("Pdelay_Req", "Pdelay_Resp, one-step", "Pdelay_Resp, two-step", "Pdelay_Resp_Follow_Up")
         if any(not soak.generated[kind] for kind in kinds) or not exchanges:
             env.error(f"the soak missed a kind of generated frame or a completed exchange: {dict(soak.generated)}")
