@@ -584,7 +584,7 @@ class StressScoreboard(Scoreboard):
             head = queue.popleft()
             options = self.candidates(port, head, frame)
             expected = next((option for option in options if option.action != engine.DROP and data == option.frame), None)
-            if expected is not None:
+            if expected is not None and not self.twin_behind(port, head, frame):
                 break
             if self.copy_gone(port, head, options, previous=-2):
                 continue

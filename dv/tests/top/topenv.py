@@ -874,7 +874,7 @@ class Scoreboard:
         while queue:
             head = queue.popleft()
             expected = self.egress_expected(port, head, eg_stamp)
-            if expected.action != engine.DROP and data == expected.frame:
+            if expected.action != engine.DROP and data == expected.frame and not self.twin_behind(port, head, frame):
                 break
             if self.may_discard(port, head, previous=-2, quiet=expected.action == engine.DROP):
                 self.link_discard(port, head)
@@ -991,6 +991,14 @@ class Scoreboard:
         if rise is None or grant < rise + 2:
             return False
         return False not in {env.link_seen(port, cycle, 1) for cycle in range(rise + 2, grant + 1)}
+
+    def twin_behind(self, port, head, frame):
+        """A repeated frame: the one behind has the same bytes, and the link rule sends only that one in this slot."""
+        queue = self.tx[port]
+        if not queue or queue[0].frame != head.frame or head.handover is None:
+            return False
+        grant = frame.slot - self.env.mac_tx.rl
+        return False in self.link_views(port, head.handover, grant) and not self.risen_while_waiting(port, head, grant)
 
     def link_sent(self, port, head, frame):
         """A fabric frame left whole; the link must not have been seen down from its handover to its grant."""
