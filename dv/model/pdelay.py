@@ -1,5 +1,6 @@
 """Peer-delay messages, the engine's answers and its requester arithmetic."""
 
+import copy
 import struct
 from collections import defaultdict, deque
 from dataclasses import dataclass
@@ -456,6 +457,7 @@ class PortModel:
         self.lost = []
         self.disabled = None
         self.link_discards = []
+        self.completion = None
 
     # Configuration
 
@@ -485,6 +487,7 @@ class PortModel:
             self.sent_since_enable = 0
             self.requester.first = True
         if self.cfg & 1 and not value & 1:
+            self.closed_before(cycle)
             self.close(cycle, self.owner.error)
             self.disabled = cycle
         if (value ^ self.cfg) & 1:
@@ -563,17 +566,48 @@ class PortModel:
         if fate == "lost":
             self.counts["pdly_evt_overflow"] += 1
             self.lost.append(cycle)
+            self.completion = (cycle, None, {"pdly_evt_overflow": 1}, None)
             return
         first = self.requester.first
+        saved = copy.deepcopy(self.requester)
         before = dict(self.requester.counts)
         sample = self.requester.complete(exchange.t1, t4, t2, t3, cf_resp, cf_follow_up, two_step, responder)
-        for name, value in self.requester.counts.items():
-            self.counts[name] += value - before.get(name, 0)
+        added = {name: value - before.get(name, 0) for name, value in self.requester.counts.items()}
+        for name, value in added.items():
+            self.counts[name] += value
         ratio = sample.ratio is not None
         job = Job(self.port, cycle, arithmetic.job_cycles(first, sample.accepted, ratio), first, sample.accepted, ratio)
         arithmetic.queue(job)
         self.jobs.append(job)
         self.exchanges.append((exchange.left, cycle, exchange.seq_id, exchange.t1, t4, t2, t3, cf_resp, cf_follow_up, sample))
+        self.completion = (cycle, saved, added, job)
+
+    def closed_before(self, cycle: int):
+        """The exchange was closed in cycle, so one whose last message reached the peer-delay logic later never completed.
+
+        The model takes a response when its first beat arrives, which can be before a write or a request that closes
+        the exchange while the record is still on its way. Such a completion is taken back, and its last message
+        is discarded.
+        """
+        completion = self.completion
+        self.completion = None
+        if completion is None or completion[0] <= cycle:
+            return
+        done, saved, added, job = completion
+        for name, value in added.items():
+            self.counts[name] -= value
+        self.counts["pdly_discarded"] += 1
+        if saved is None:
+            self.lost.pop()
+            return
+        self.requester = saved
+        arithmetic = self.owner.arithmetic
+        if arithmetic.waiting[self.port] is job:
+            arithmetic.waiting[self.port] = None
+        elif job in arithmetic.jobs:
+            arithmetic.jobs.remove(job)
+        self.jobs.remove(job)
+        self.exchanges.pop()
 
     # Frames the engine sent
 
@@ -625,6 +659,7 @@ class PortModel:
             if lag < 0 or (self.lag_limit is not None and lag > self.lag_limit):
                 error(f"port {port}: Pdelay_Req {self.sent_since_enable} left {lag} cycles after its time")
         self.counts["pdly_req_sent"] += 1
+        self.closed_before(slot - self.owner.rl)
         self.close(slot, error)
         self.exchange = Exchange(self.seq_id, stamp, slot - self.owner.rl)
         self.seq_id = (self.seq_id + 1) & 0xFFFF
@@ -835,6 +870,7 @@ class PeerDelay:
             if model.modes(cycle, cycle) != {value & 0x7}:
                 model.switched.append(cycle)
             if not value & 1:
+                model.closed_before(cycle)
                 model.close(cycle, self.error)
             model.mode_history.append((cycle + 1, value & 0x7))
         elif 0x300 <= address < 0x400:
