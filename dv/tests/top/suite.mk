@@ -11,8 +11,6 @@ SUITE_MODULES  := test_regs test_clock test_pair test_all_ports test_correction 
                   test_servo_lock_two_step_fast test_servo test_servo_response test_rate_ratio \
                   test_header test_irq \
                   test_wire test_meet test_link_flap test_stale_handle test_pdelay_timeouts
-# The soak with peer delay reads trk_stale one above the model after its link flaps and resets, not analysed yet
-SUITE_KNOWN    := test_stress_peers.soak_with_peer_delay
 
 # Coverage closure
 SUITE_MODULES  += test_cover_frames
