@@ -1,5 +1,6 @@
 """Peer-delay messages, the engine's answers and its requester arithmetic."""
 
+import copy
 import struct
 from collections import defaultdict, deque
 from dataclasses import dataclass
@@ -389,6 +390,12 @@ class Arithmetic:
 MODE_MARGIN = 96
 # Cycles around the timeout within which a test cannot tell which side a response falls on
 TIMEOUT_MARGIN = 160
+# A due Pdelay_Req is taken this many cycles after its due cycle when nothing is in the way
+REQUEST_TAKE = 4
+# A request due this close to a check may still be on its way
+REQUEST_LATE = 600
+# A follow-up is taken at least this many cycles after the grant of its Pdelay_Resp's first slot
+FOLLOW_UP_TAKE = 40
 
 
 @dataclass
@@ -448,6 +455,9 @@ class PortModel:
         self.lagging = []
         self.jobs = []
         self.lost = []
+        self.disabled = None
+        self.link_discards = []
+        self.completion = None
 
     # Configuration
 
@@ -471,11 +481,15 @@ class PortModel:
 
     def write_cfg(self, value: int, cycle: int):
         if value & 1 and not self.cfg & 1:
+            self.requests_left(self.disabled)
             self.cfg_cycle = cycle
+            self.disabled = None
             self.sent_since_enable = 0
             self.requester.first = True
         if self.cfg & 1 and not value & 1:
+            self.closed_before(cycle)
             self.close(cycle, self.owner.error)
+            self.disabled = cycle
         if (value ^ self.cfg) & 1:
             self.switched.append(cycle)
         self.requester.avg_shift = value >> 4 & 0xF
@@ -552,17 +566,48 @@ class PortModel:
         if fate == "lost":
             self.counts["pdly_evt_overflow"] += 1
             self.lost.append(cycle)
+            self.completion = (cycle, None, {"pdly_evt_overflow": 1}, None)
             return
         first = self.requester.first
+        saved = copy.deepcopy(self.requester)
         before = dict(self.requester.counts)
         sample = self.requester.complete(exchange.t1, t4, t2, t3, cf_resp, cf_follow_up, two_step, responder)
-        for name, value in self.requester.counts.items():
-            self.counts[name] += value - before.get(name, 0)
+        added = {name: value - before.get(name, 0) for name, value in self.requester.counts.items()}
+        for name, value in added.items():
+            self.counts[name] += value
         ratio = sample.ratio is not None
         job = Job(self.port, cycle, arithmetic.job_cycles(first, sample.accepted, ratio), first, sample.accepted, ratio)
         arithmetic.queue(job)
         self.jobs.append(job)
         self.exchanges.append((exchange.left, cycle, exchange.seq_id, exchange.t1, t4, t2, t3, cf_resp, cf_follow_up, sample))
+        self.completion = (cycle, saved, added, job)
+
+    def closed_before(self, cycle: int):
+        """The exchange was closed in cycle, so one whose last message reached the peer-delay logic later never completed.
+
+        The model takes a response when its first beat arrives, which can be before a write or a request that closes
+        the exchange while the record is still on its way. Such a completion is taken back, and its last message
+        is discarded.
+        """
+        completion = self.completion
+        self.completion = None
+        if completion is None or completion[0] <= cycle:
+            return
+        done, saved, added, job = completion
+        for name, value in added.items():
+            self.counts[name] -= value
+        self.counts["pdly_discarded"] += 1
+        if saved is None:
+            self.lost.pop()
+            return
+        self.requester = saved
+        arithmetic = self.owner.arithmetic
+        if arithmetic.waiting[self.port] is job:
+            arithmetic.waiting[self.port] = None
+        elif job in arithmetic.jobs:
+            arithmetic.jobs.remove(job)
+        self.jobs.remove(job)
+        self.exchanges.pop()
 
     # Frames the engine sent
 
@@ -581,7 +626,11 @@ class PortModel:
             error(f"port {port} slot {slot}: generated frame without a Pdelay message {frame.hex()}")
             return
         message = parsed.message
+        grant = slot - self.owner.rl
+        if message.msg_type != PDELAY_RESP_FOLLOW_UP:
+            self.follow_ups_gone(grant)
         if message.msg_type == PDELAY_REQ:
+            self.requests_gone(grant)
             self.sent_request(frame, slot, stamps[-1], error)
         elif message.msg_type == PDELAY_RESP:
             self.sent_response(frame, parsed, slot, stamps, error)
@@ -594,6 +643,13 @@ class PortModel:
         expected = node.frame(request(node, self.seq_id), node.udp)
         if frame != expected:
             error(f"port {port} slot {slot}: Pdelay_Req differs\n  seen     {frame.hex()}\n  expected {expected.hex()}")
+        late = not self.enabled and self.due_before_stop(slot - self.owner.rl)
+        if late:
+            # Due before the requester stopped, it still leaves, but a response can only come after the stop, so
+            # it opens no exchange
+            self.counts["pdly_req_sent"] += 1
+            self.seq_id = (self.seq_id + 1) & 0xFFFF
+            return
         if not self.enabled or self.interval == 0:
             error(f"port {port} slot {slot}: Pdelay_Req from a port whose requester is disabled or has interval 0")
         elif self.cfg_cycle is not None:
@@ -603,6 +659,7 @@ class PortModel:
             if lag < 0 or (self.lag_limit is not None and lag > self.lag_limit):
                 error(f"port {port}: Pdelay_Req {self.sent_since_enable} left {lag} cycles after its time")
         self.counts["pdly_req_sent"] += 1
+        self.closed_before(slot - self.owner.rl)
         self.close(slot, error)
         self.exchange = Exchange(self.seq_id, stamp, slot - self.owner.rl)
         self.seq_id = (self.seq_id + 1) & 0xFFFF
@@ -632,6 +689,8 @@ class PortModel:
             request_message = entry.message
             if message.seq_id == request_message.seq_id and message.req_port_id == request_message.src_port_id:
                 break
+            if self.response_gone(entry, slot - self.owner.rl):
+                continue
             if not entry.maybe:
                 error(f"port {port}: Pdelay_Resp for sequenceId {message.seq_id}, expected {request_message.seq_id}")
                 return
@@ -688,6 +747,86 @@ class PortModel:
         while self.pending and self.pending[0].done:
             self.pending.popleft()
 
+    # Generated frames discarded for a down link
+
+    def link_low(self, first: int, last: int) -> bool:
+        return self.owner.link_low is not None and self.owner.link_low(self.port, first, last)
+
+    def link_discard(self, kind: str, cycle: int):
+        self.counts["tx_link_down_discard"] += 1
+        self.link_discards.append((kind, cycle))
+
+    def response_gone(self, entry, now: int) -> bool:
+        """A response that never left was discarded, if the link was down between its request's record and now."""
+        if entry.responded or not self.link_low(entry.record, now):
+            return False
+        if entry.maybe:
+            # A request the port may have refused leaves the discard count open
+            self.uncertain.add("tx_link_down_discard")
+            return False
+        self.link_discard("Pdelay_Resp", entry.record)
+        entry.done = True
+        self.pending.remove(entry)
+        return True
+
+    def follow_ups_gone(self, now: int):
+        """Nothing else starts between a Pdelay_Resp and its follow-up, so a follow-up still owed was discarded."""
+        while self.follow and self.link_low(self.follow[0].response_slot - self.owner.rl + FOLLOW_UP_TAKE, now):
+            entry = self.follow.popleft()
+            self.link_discard("Pdelay_Resp_Follow_Up", entry.response_slot)
+            entry.done = True
+            self.retire()
+
+    def due(self, number: int) -> int:
+        return self.cfg_cycle + 2 + number * self.interval
+
+    def requests_gone(self, grant: int):
+        """Requests due ahead of the one in the slot granted in cycle grant.
+
+        A request is taken before the next one falls due, or it waits and the two go as one. So one that did not
+        leave by then was discarded, if the link was down in its time.
+        """
+        if not self.enabled or not self.interval or self.cfg_cycle is None:
+            return
+        number = self.sent_since_enable + 1
+        while grant > self.due(number + 1) + REQUEST_TAKE and self.link_low(
+            self.due(number), self.due(number + 1) + REQUEST_TAKE
+        ):
+            self.link_discard("Pdelay_Req", self.due(number))
+            number += 1
+        self.sent_since_enable = number - 1
+
+    def due_before_stop(self, grant: int) -> bool:
+        """A request that fell due before the enable was cleared and had not left yet; it is taken as sent."""
+        if self.disabled is None or self.cfg_cycle is None or not self.interval:
+            return False
+        number = self.sent_since_enable + 1
+        if self.due(number) > self.disabled or grant - self.due(number) > REQUEST_LATE:
+            return False
+        self.sent_since_enable = number
+        return True
+
+    def requests_left(self, end):
+        """Requests due before cycle end that never left; those due while the link was down were discarded."""
+        if self.cfg_cycle is None or not self.interval or end is None:
+            return
+        number = self.sent_since_enable + 1
+        while self.due(number) + REQUEST_TAKE < end:
+            if not self.link_low(self.due(number), min(self.due(number + 1) + REQUEST_TAKE, end)):
+                break
+            if self.due(number + 1) + REQUEST_TAKE > end and self.disabled is not None:
+                # The requester stopped while this one may still have been on its way
+                self.uncertain.add("tx_link_down_discard")
+            self.link_discard("Pdelay_Req", self.due(number))
+            number += 1
+        self.sent_since_enable = number - 1
+
+    def finish_discards(self, now: int):
+        """Answers still owed at a quiet point were discarded where the link was down since their request."""
+        self.follow_ups_gone(now)
+        for entry in [entry for entry in self.pending if not entry.done]:
+            self.response_gone(entry, now)
+
     def waiting(self) -> list:
         """Requests that must still be answered."""
         return [entry for entry in self.pending if not entry.done and not entry.maybe]
@@ -698,6 +837,8 @@ class PortModel:
         if exchange is not None and not exchange.done and now - exchange.left >= self.timeout + TIMEOUT_MARGIN:
             exchange.timed_out = exchange.done = True
             self.counts["pdly_timeouts"] += 1
+        self.finish_discards(now)
+        self.requests_left(self.disabled if self.disabled is not None else now - REQUEST_LATE)
         for entry in list(self.pending):
             if entry.maybe and not entry.responded:
                 self.pending.remove(entry)
@@ -714,6 +855,7 @@ class PeerDelay:
         self.ipv4 = 0
         self.ports = [PortModel(self, port) for port in range(num_ports)]
         self.arithmetic = Arithmetic(num_ports)
+        self.link_low = None
         self.unsure_ports = {}
 
     def write(self, address: int, value: int, cycle: int):
@@ -728,6 +870,7 @@ class PeerDelay:
             if model.modes(cycle, cycle) != {value & 0x7}:
                 model.switched.append(cycle)
             if not value & 1:
+                model.closed_before(cycle)
                 model.close(cycle, self.error)
             model.mode_history.append((cycle + 1, value & 0x7))
         elif 0x300 <= address < 0x400:
@@ -746,3 +889,7 @@ class PeerDelay:
 
     def idle(self) -> bool:
         return not any(model.waiting() or model.follow for model in self.ports)
+
+    def finish_discards(self, now: int):
+        for model in self.ports:
+            model.finish_discards(now)

@@ -850,7 +850,7 @@ class Scoreboard:
         cover.hit("egress/follow_up_dropped")
         self.env.count(port, expected.counts)
         self.checked[port][expected.action] += 1
-        self.two_step.launched(port, head.record, expected, self.env.cycle or 0)
+        self.two_step.launched(port, head.record, expected, self.env.cycle or 0, head.handover)
 
     def empty_slot(self, port, n):
         self.env.error(f"port {port} cycle {n}: granted slot inside a frame left empty")
@@ -874,7 +874,7 @@ class Scoreboard:
         while queue:
             head = queue.popleft()
             expected = self.egress_expected(port, head, eg_stamp)
-            if expected.action != engine.DROP and data == expected.frame:
+            if expected.action != engine.DROP and data == expected.frame and not self.twin_behind(port, head, frame):
                 break
             if self.may_discard(port, head, previous=-2, quiet=expected.action == engine.DROP):
                 self.link_discard(port, head)
@@ -891,7 +891,7 @@ class Scoreboard:
         self.cover_egress(head, expected)
         env.count(port, expected.counts)
         self.checked[port][expected.action] += 1
-        self.two_step.launched(port, head.record, expected, env.cycle or 0)
+        self.two_step.launched(port, head.record, expected, env.cycle or 0, head.handover)
         if expected.action != engine.POISON and fcs_ok(head.frame) and not fcs_ok(data):
             env.error(f"port {port}: frame fails the FCS check")
         if expected.action in (engine.CORRECT,):
@@ -914,7 +914,7 @@ class Scoreboard:
         cover.hit("egress/link_discard")
         self.discarded[port] += 1
         self.env.count(port, {"tx_link_down_discard": 1})
-        self.two_step.discarded(port, head.record, self.env.cycle or 0)
+        self.two_step.discarded(port, head.record, self.env.cycle or 0, head.handover)
         self.last_sent[port] = None
 
     def waits_for_residence(self, head):
@@ -992,6 +992,14 @@ class Scoreboard:
             return False
         return False not in {env.link_seen(port, cycle, 1) for cycle in range(rise + 2, grant + 1)}
 
+    def twin_behind(self, port, head, frame):
+        """A repeated frame: the one behind has the same bytes, and the link rule sends only that one in this slot."""
+        queue = self.tx[port]
+        if not queue or queue[0].frame != head.frame or head.handover is None:
+            return False
+        grant = frame.slot - self.env.mac_tx.rl
+        return False in self.link_views(port, head.handover, grant) and not self.risen_while_waiting(port, head, grant)
+
     def link_sent(self, port, head, frame):
         """A fabric frame left whole; the link must not have been seen down from its handover to its grant."""
         env = self.env
@@ -1062,6 +1070,11 @@ class Scoreboard:
         log = env.mac_tx.sof_log[port]
         bounds = self.start_bounds(port, head.handover, len(log) + previous + 1)
         last = bounds[1] if bounds is not None else env.cycle or 0
+        if self.waits_for_residence(head):
+            # A Follow_Up copy with a handle reads its slot and is updated before it can start, and the ports show
+            # neither, so it may have been due to start as late as the frame that started behind it
+            behind = log[previous + 1][0] - env.mac_tx.rl if previous == -2 and log else env.cycle or 0
+            last = max(last, behind)
         if self.link_views(port, head.handover, last) == {True}:
             if not quiet:
                 env.error(
@@ -1155,6 +1168,7 @@ class TopEnv:
         self.slew_word = 0
         self.reset_count = 0
         self.pdelay = pdelay.PeerDelay(NUM_PORTS, READY_LATENCY, self.error)
+        self.pdelay.link_low = self.link_low
         self.latency_history = [{"rx": [(-1, 0)], "tx": [(-1, 0)]} for _ in range(NUM_PORTS)]
         self.generated_listeners = []
 
@@ -1274,6 +1288,7 @@ class TopEnv:
         self.cfg = Config()
         self.step_sec = self.step_ns = self.slew_word = 0
         self.pdelay = pdelay.PeerDelay(NUM_PORTS, READY_LATENCY, self.error)
+        self.pdelay.link_low = self.link_low
         self.latency_history = [{"rx": [(-1, 0)], "tx": [(-1, 0)]} for _ in range(NUM_PORTS)]
         self.link_start = self.link
         self.link_edges = [[] for _ in range(NUM_PORTS)]
@@ -1524,6 +1539,12 @@ class TopEnv:
             level = up
         return level
 
+    def link_low(self, port, first, last):
+        """True if a slot grant in some cycle from first to last sees the synchronized link_up low."""
+        if self.link_seen(port, first, 1) is False:
+            return True
+        return any(not up and first < edge + 2 <= last for edge, up in self.link_edges[port])
+
     def watch_handover(self, n):
         """Cycle of each first beat taken on fab_tx, given to the oldest scoreboard frame still without one."""
         dut = self.dut
@@ -1578,6 +1599,7 @@ class TopEnv:
             progress = now
             if quiet > settle:
                 self.sb.finish_discards()
+                self.pdelay.finish_discards(self.cycle)
             await ClockCycles(self.dut.clk, 1)
         else:
             raise TestFailure(
