@@ -350,8 +350,8 @@ cycle of freedom when the change meets a clock edge:
   either.
 * When ``link_up[p]`` rises in cycle ``k``, a frame with ``a <= k`` is discarded and a frame with ``a >= k + 1`` is
   sent. When the change meets the clock edge that ends cycle ``k``, a frame with ``a = k + 1`` may be either. A
-  Follow_Up copy with a handle that was still waiting for its Sync's residence write in cycle ``k + 1`` is sent, or
-  may be either when the change meets that clock edge.
+  Follow_Up copy with a handle that was still waiting for a residence write of port ``p`` in cycle ``k + 1`` is sent,
+  or may be either when the change meets that clock edge.
 
 A Pdelay_Req discarded for a down link takes no sequenceId, is not counted in ``pdly_req_sent`` and leaves the open
 exchange as it was.
@@ -431,8 +431,7 @@ At ingress, before the frame's last beat leaves toward the fabric:
 On egress port ``j``, a two-step Sync copy with a handle passes untouched and its residence
 ``sat64(RHE(R * rr / 2^40))`` is stored in slot ``j`` of its entry, where ``R`` and ``rr`` are taken exactly as for a
 one-step correction. A copy that would be poisoned, or whose headers disagree with its metadata, stores nothing. A
-Follow_Up copy with a handle waits until the slot of its Sync's copy on port ``j`` is written, reads the slot and
-leaves with::
+Follow_Up copy with a handle waits until no residence write of port ``j`` is open, reads the slot and leaves with::
 
    CF_out = sat64( CF_in + residence + LD )
 
@@ -442,6 +441,10 @@ Follow_Up copy that saturates advances ``tx_saturated``, and every updated copy 
 copy whose headers disagree with its metadata passes untouched and advances ``tx_header_mismatch``. The fabric keeps
 each domain's Syncs and Follow_Ups in ingress order on every egress port, so a Follow_Up copy always reaches port
 ``j`` after the Sync copy it belongs to.
+
+The port cannot tell which open residence write belongs to a Follow_Up copy's own Sync, so the copy waits for all of
+them, its own Sync's write among them. A copy whose Sync never reached port ``j`` reads its slot without waiting for
+a write of its own, and the slot, never stamped, drops it.
 
 Tracker rules
 ~~~~~~~~~~~~~
