@@ -19,13 +19,14 @@ FORMAT_FILES := $(shell find rtl dv/tb -name '*.sv' -o -name '*.svh' 2>/dev/null
 SUITES ?= $(sort $(patsubst dv/tests/%/suite.mk,%,$(wildcard dv/tests/*/suite.mk)))
 TEST_DIR := $(BUILD_DIR)/test
 
-.PHONY: all ci ci-step lint lint-verilator lint-slang lint-format lint-filelist elab synth test test-runs coverage mutants \
+.PHONY: all ci ci-step lint lint-verilator lint-slang lint-format lint-filelist elab synth pnr test test-runs coverage mutants \
   probes clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test elab
 
 include tools/flow.mk
+include tools/pnr.mk
 
 # Every step runs, so one report shows everything that fails. The steps go in three lanes side by side, each
 # step's output in its own log, shown in a fixed order once all are done. The mutant lane gets half the jobs so
@@ -97,6 +98,11 @@ elab:
 
 synth:
 	@$(synth_run)
+
+# Layout of each unit, with its equivalence check (not part of make ci)
+
+pnr:
+	@$(pnr_run)
 
 # Formal proofs of the units at reduced size, reachability of their cover points, and the
 # equivalence proofs of surviving mutants. The unit proofs run side by side, each on one core,
