@@ -27,6 +27,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.62
 
+# Units have up to 9,700 port bits, more than one layer each way holds along the edges of a core
+# sized by its cells, so the pins take two layers in each direction.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+
 # Reset timing after placement, and the figures of the report
 export PRE_CTS_TCL = $(PNR_CONFIG_DIR)reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)unit_figures.tcl
