@@ -32,6 +32,15 @@ export PLACE_DENSITY ?= 0.62
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
+# The register file macros of the tracker carry a dense row of M4 pins on one side. With rows up to
+# 2 um from that side the router left 690 violations there, so the tracker gets a looser core and
+# keeps rows 5 um away from its macros.
+ifeq ($(DESIGN_NAME),gi_trk)
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55
+export MACRO_ROWS_HALO_X = 5
+endif
+
 # Reset timing after placement, and the figures of the report
 export PRE_CTS_TCL = $(PNR_CONFIG_DIR)reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_CONFIG_DIR)unit_figures.tcl
