@@ -91,6 +91,7 @@ These work and are tested at the top level on both simulators:
 | `make mutants` | the rows of `dv/mutants/mutants.tsv` of the units listed in `MUTANT_UNITS` |
 | `make probes` | the planted link-down faults of `dv/mutants/probes.tsv`, each of which the link test must catch |
 | `make synth` | synthesis of the whole design for ASAP7 at 425 MHz with its timing and per-unit area report (not part of `make ci`); `SYNTH_SEED=1` gives the second run |
+| `make pnr` | layout of each unit for ASAP7 at 425 MHz from one config and one SDC, with the equivalence check of each routed netlist (not part of `make ci`); `PNR_UNITS=gi_phc` lays out one unit; see `syn/pnr/README.rst` |
 
 `.ci/run` installs the Debian and Python packages and runs `make ci`. The tools, their versions and which one runs
 each step are listed in [tools/README.rst](tools/README.rst).
@@ -137,8 +138,15 @@ proof passed and M028 was killed by `top/test_servo`, each run on its own.
   so it was not kept. Worst paths move by 100 ps and more between seeds, so paths with less margin than that are
   not yet safe.
 - The ASAP7 RAM macros have typical-corner timing models only, and there are no simulation models for them, so no
-  netlist with macros is simulated or checked for equivalence. Layout, equivalence checks and gate-level simulation
-  (`make pnr`) are not built yet.
+  netlist with macros is simulated, and the tracker's layout times its macros with the typical model at both
+  corners. Gate-level simulation is not built yet.
+- The layout (`make pnr`) takes one unit at a time and gives the neighbouring unit a quarter of the period at every
+  port, as `syn/gi_top.sdc` does for the chip's neighbours. The budgets of two neighbours can therefore add up to more
+  than one period, and paths between units are timed in full only by `make synth`, which still misses in seed 0.
+- Of the per-port units, only port 0 of `gi_parse` and of `gi_egress` with `gi_patch` is laid out. The other seven
+  copies differ only in their port number and were not laid out.
+- Each unit was laid out once, with one placement seed. The smallest margins (setup at the slow corner in
+  `gi_egress_port`, hold at the fast corner in `gi_pdly`) have not been checked over other seeds.
 - `.ci/run` takes about 81 minutes on 8 cores, where the requirement aims at half an hour. The Verilator builds of the
   top-level, two-engine and underrun suites, each with coverage, took 21, 32 and 15 minutes, because they share the
   job slots with the simulator runs and the mutant lane, and the longest simulator runs take 13 to 15 minutes each.
@@ -203,6 +211,6 @@ proof passed and M028 was killed by `top/test_servo`, each run on its own.
 | `dv/tests/` | cocotb test suites, `dv/tb/` the top-level wrapper, `dv/mutants/` mutant table and scripts |
 | `doc/` | specification, design review, test plan |
 | `formal/` | the tracker's proof harness |
-| `syn/` | synthesis constraints and settings |
+| `syn/` | synthesis constraints and settings, `syn/pnr/` the layout settings, constraints and harness |
 | `include/` | C register header |
 | `tools/` | tool commands and versions |
