@@ -26,8 +26,8 @@ pnr_reference = gatesyn ref --top $(1) $(addprefix --lib ,$(SYNTH_MACRO_LIBERTY)
 # The stock flow with the router, from the unit's netlist
 pnr_flow = cd $(2)/flow && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS \
   make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(1) \
-  SYNTH_NETLIST_FILES=$(abspath $(2))/synth/$(1).v OPENROAD_EXE=$$(command -v laypnr) \
-  NUM_CORES=$(PNR_CORES) WORK_HOME=$(abspath $(2))/flow $(PNR_FLOW_ARGS)
+  SYNTH_NETLIST_FILES=$(2)/synth/$(1).v OPENROAD_EXE=$$(command -v laypnr) \
+  NUM_CORES=$(PNR_CORES) WORK_HOME=$(2)/flow $(PNR_FLOW_ARGS)
 
 # Equivalence of the routed netlist, run in the real folder with its inputs one level below
 pnr_equivalence = cp $(2)/flow/results/asap7/$(1)/base/6_final.v $(2)/eq/in/routed.v && \
@@ -41,7 +41,7 @@ space := $(empty) $(empty)
 
 # One unit: synthesis, reference, layout and equivalence. The result of the check goes to
 # equivalence.txt for the report, and a failed step ends the unit.
-pnr_unit = dir=$(PNR_DIR)/$(1); rm -rf $$dir && mkdir -p $$dir/synth $$dir/flow $$dir/eq/in && \
+pnr_unit = dir=$(abspath $(PNR_DIR))/$(1); rm -rf $$dir && mkdir -p $$dir/synth $$dir/flow $$dir/eq/in && \
   start=$$(date +%s) && \
   echo "pnr: $(1) synthesis" && \
   { $(call pnr_synth,$(1),$$dir) > $$dir/synth/synth.log 2>&1 || { tail -20 $$dir/synth/synth.log; false; }; } && \
