@@ -27,8 +27,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.62
 
-# Units have up to 9,700 port bits, more than one layer each way holds along the edges of a core
-# sized by its cells, so the pins take two layers in each direction.
+# Units have up to 9,700 port bits. The edges of a core sized by its cells hold too few pin places
+# on one layer each way, so the pins take two layers in each direction.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
