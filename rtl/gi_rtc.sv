@@ -21,13 +21,16 @@ module gi_rtc
 
   localparam int unsigned ResidenceW = ResidenceLimitW;
   localparam int unsigned StampHighW = FrtW - ResidenceW;
-  localparam int unsigned ResidenceHalfW = ResidenceW / 2;
+  localparam int unsigned ResidencePartW = 10;
+  localparam int unsigned ResidenceParts = ResidenceW / ResidencePartW;
   localparam int unsigned RateOffsetW = RrFracW;
   localparam int unsigned SumW = CfW + 2;
   localparam int unsigned TotalW = SumW + RrFracW;
   localparam int unsigned PartW = 22;
   localparam int unsigned TopW = SumW - 2 * PartW;
   localparam int unsigned RoundBit = RrFracW - 1;
+  localparam int unsigned FracPartW = 10;
+  localparam int unsigned FracParts = RrFracW / FracPartW;
   localparam int unsigned AddendN = 3;
 
   // Pipeline stage numbers, counted in cycles after the grant
@@ -97,29 +100,42 @@ module gi_rtc
   logic kind_turnaround;
   logic poison;
 
-  // The 40-bit subtraction runs as two halves, the upper one for a borrow of 0 and 1
-  // from the lower, because a single borrow chain does not fit the clock. A half with
-  // a borrow takes it below its lowest bit, so that it shares no partial sum with the
-  // other.
-  function automatic logic [ResidenceHalfW:0] subtract_half(
-      input logic [ResidenceHalfW-1:0] minuend, input logic [ResidenceHalfW-1:0] subtrahend, input logic borrow_in);
-    return (ResidenceHalfW + 1)'(({2'b00, minuend, 1'b0} - {2'b00, subtrahend, borrow_in}) >> 1);
+  // The 40-bit subtraction runs in four parts side by side, because a single borrow chain
+  // does not fit the clock. A borrow into a part then takes one from its difference, which
+  // flips the bits up to the lowest one set, and passes on when the difference is zero. A
+  // carry-select form is not used, because synthesis merges its two adders back into one chain.
+  function automatic logic [ResidencePartW:0] subtract_part(input logic [ResidencePartW-1:0] minuend,
+                                                            input logic [ResidencePartW-1:0] subtrahend);
+    return {1'b0, minuend} - {1'b0, subtrahend};
   endfunction
 
-  logic [ResidenceHalfW:0] residence_bottom;
-  logic [1:0][ResidenceHalfW:0] residence_top;
+  logic [ResidenceParts-1:0][ResidencePartW:0] residence_part;
+  logic [ResidenceParts:0] residence_borrow;
 
-  assign residence_bottom = subtract_half(
-      request_q.eg_stamp[ResidenceHalfW-1:0], request_q.in_stamp[ResidenceHalfW-1:0], 1'b0
-  );
+  assign residence_borrow[0] = 1'b0;
 
-  for (genvar borrow = 0; borrow < 2; borrow++) begin : g_residence_top
-    assign residence_top[borrow] = subtract_half(
-        request_q.eg_stamp[ResidenceW-1:ResidenceHalfW], request_q.in_stamp[ResidenceW-1:ResidenceHalfW], 1'(borrow)
+  for (genvar part = 0; part < ResidenceParts; part++) begin : g_residence_part
+    logic [ResidencePartW-1:0] difference;
+    logic [ResidencePartW-1:0] zero_below;
+    logic [ResidencePartW-1:0] flip;
+
+    assign residence_part[part] = subtract_part(
+        request_q.eg_stamp[part*ResidencePartW+:ResidencePartW], request_q.in_stamp[part*ResidencePartW+:ResidencePartW]
     );
+    assign difference = residence_part[part][ResidencePartW-1:0];
+
+    for (genvar bit_index = 0; bit_index < ResidencePartW; bit_index++) begin : g_bit
+      assign zero_below[bit_index] = difference[bit_index:0] == '0;
+    end
+
+    assign flip = {zero_below[ResidencePartW-2:0], 1'b1} & {ResidencePartW{residence_borrow[part]}};
+    assign residence_low[part*ResidencePartW+:ResidencePartW] = difference ^ flip;
+    assign residence_borrow[part+1] = residence_part[part][ResidencePartW]
+                                   || (residence_borrow[part] && zero_below[ResidencePartW-1]);
   end
 
-  assign residence_low = {residence_top[residence_bottom[ResidenceHalfW]], residence_bottom[ResidenceHalfW-1:0]};
+  assign residence_low[ResidenceW] = residence_borrow[ResidenceParts];
+
   assign eg_high = request_q.eg_stamp[FrtW-1:ResidenceW];
   assign in_high = request_q.in_stamp[FrtW-1:ResidenceW];
 
@@ -218,7 +234,6 @@ module gi_rtc
   gi_rtc_mul #(
     .MultiplicandW(ResidenceW),
     .MultiplierW  (RateOffsetW),
-    .ChunkW       (10),
     .AddendN      (AddendN),
     .SumW         (TotalW)
   ) u_mul (
@@ -240,7 +255,29 @@ module gi_rtc
   logic [SumW-1:0] sum_high_q;
   logic [SumW-1:0] carry_high_q;
 
-  assign low = {1'b0, tree_sum[RrFracW-1:0]} + {1'b0, tree_carry[RrFracW-1:0]};
+  // The fraction adds in four parts side by side, as the residence subtracts. A carry into a
+  // part flips the bits up to the lowest one clear, and passes on when all are set.
+  logic [FracParts:0] low_carry;
+
+  assign low_carry[0] = 1'b0;
+
+  for (genvar part = 0; part < FracParts; part++) begin : g_fraction_part
+    logic [  FracPartW:0] raw;
+    logic [FracPartW-1:0] ones_below;
+    logic [FracPartW-1:0] flip;
+
+    assign raw = {1'b0, tree_sum[part*FracPartW+:FracPartW]} + {1'b0, tree_carry[part*FracPartW+:FracPartW]};
+
+    for (genvar bit_index = 0; bit_index < FracPartW; bit_index++) begin : g_bit
+      assign ones_below[bit_index] = &raw[bit_index:0];
+    end
+
+    assign flip = {ones_below[FracPartW-2:0], 1'b1} & {FracPartW{low_carry[part]}};
+    assign low[part*FracPartW+:FracPartW] = raw[FracPartW-1:0] ^ flip;
+    assign low_carry[part+1] = raw[FracPartW] || (low_carry[part] && ones_below[FracPartW-1]);
+  end
+
+  assign low[RrFracW] = low_carry[FracParts];
   assign odd = tree_sum[RrFracW] ^ tree_carry[RrFracW] ^ low[RrFracW];
   assign round_up = low[RoundBit] && (|low[RoundBit-1:0] || odd);
 

@@ -1,14 +1,12 @@
 // Pipelined multiply-add in carry-save form for the correction pipeline.
-// The unsigned multiplicand and the signed multiplier are cut into ChunkW-bit
-// pieces, the partial products are registered, and a 3:2 compressor tree
-// folds them together with the addends into a sum and a carry vector.
-// Only the multiplier's top piece is signed, and the pieces are small enough for
-// one product to fit a cycle. Latency is two cycles, and clear drops the product.
+// Every bit of the signed multiplier selects one row of the unsigned multiplicand,
+// and a 3:2 compressor tree folds the rows into a product in carry-save form,
+// which is registered. A second tree adds the addends, so no carry ripples
+// through either stage. Latency is two cycles, and clear drops the product.
 
 module gi_rtc_mul #(
   parameter int unsigned MultiplicandW = 40,
   parameter int unsigned MultiplierW = 40,
-  parameter int unsigned ChunkW = 10,
   parameter int unsigned AddendN = 3,
   parameter int unsigned SumW = 106
 ) (
@@ -21,26 +19,24 @@ module gi_rtc_mul #(
   output logic [SumW-1:0]                  carry
 );
 
-  localparam int unsigned MultiplicandChunks = (MultiplicandW + ChunkW - 1) / ChunkW;
-  localparam int unsigned MultiplierChunks = (MultiplierW + ChunkW - 1) / ChunkW;
-  localparam int unsigned ProductN = MultiplicandChunks * MultiplierChunks;
-  localparam int unsigned ProductW = 2 * ChunkW + 2;
-  localparam int unsigned Rows = ProductN + AddendN;
+  // One row per multiplier bit and one for the sign correction
+  localparam int unsigned ProductRows = MultiplierW + 1;
+  localparam int unsigned Rows = 2 + AddendN;
 
   // Rows left after a number of 3:2 levels
-  function automatic int unsigned rows_after(int unsigned levels);
+  function automatic int unsigned rows_after(int unsigned rows, int unsigned levels);
     int unsigned count;
-    count = Rows;
+    count = rows;
     for (int unsigned level = 0; level < levels; level++) begin
       count = count - count / 3;
     end
     return count;
   endfunction
 
-  function automatic int unsigned tree_levels();
+  function automatic int unsigned tree_levels(int unsigned rows);
     int unsigned count;
     int unsigned levels;
-    count  = Rows;
+    count  = rows;
     levels = 0;
     while (count > 2) begin
       count = count - count / 3;
@@ -49,66 +45,69 @@ module gi_rtc_mul #(
     return levels;
   endfunction
 
-  localparam int unsigned Levels = tree_levels();
+  localparam int unsigned ProductLevels = tree_levels(ProductRows);
+  localparam int unsigned Levels = tree_levels(Rows);
 
-  // Operand pieces
-  logic [MultiplicandChunks*ChunkW-1:0] multiplicand_padded;
-  logic [  MultiplierChunks*ChunkW-1:0] multiplier_padded;
+  // Partial products. The sign bit weighs -2^(MultiplierW-1), so its row holds the
+  // inverted multiplicand and the correction row adds the one that completes the negation.
+  logic [ProductLevels:0][ProductRows-1:0][SumW-1:0] product_row;
 
-  always_comb begin
-    multiplicand_padded = '0;
-    multiplicand_padded[MultiplicandW-1:0] = multiplicand;
-    multiplier_padded = {(MultiplierChunks * ChunkW) {multiplier[MultiplierW-1]}};
-    multiplier_padded[MultiplierW-1:0] = multiplier;
+  for (genvar bit_index = 0; bit_index < MultiplierW - 1; bit_index++) begin : g_product_row
+    assign product_row[0][bit_index] = multiplier[bit_index] ? SumW'(multiplicand) << bit_index : '0;
   end
 
-  // Partial products
-  logic [ProductN-1:0][ProductW-1:0] product_q;
-  logic [AddendN-1:0][SumW-1:0] addend_q;
+  assign product_row[0][MultiplierW-1] = multiplier[MultiplierW-1] ? ~SumW'(multiplicand) << (MultiplierW - 1) : '0;
+  assign product_row[0][MultiplierW]   = SumW'(multiplier[MultiplierW-1]) << (MultiplierW - 1);
 
-  for (genvar i = 0; i < MultiplicandChunks; i++) begin : g_multiplicand
-    for (genvar j = 0; j < MultiplierChunks; j++) begin : g_multiplier
-      logic signed [ChunkW:0] left;
-      logic signed [ChunkW:0] right;
-      logic [ChunkW-1:0] right_piece;
+  // Product tree
+  for (genvar level = 0; level < ProductLevels; level++) begin : g_product_level
+    localparam int unsigned Count = rows_after(ProductRows, level);
+    localparam int unsigned Groups = Count / 3;
 
-      assign left = $signed({1'b0, multiplicand_padded[i*ChunkW+:ChunkW]});
-      assign right_piece = multiplier_padded[j*ChunkW+:ChunkW];
-      if (j == MultiplierChunks - 1) begin : g_signed
-        assign right = $signed({right_piece[ChunkW-1], right_piece});
-      end else begin : g_unsigned
-        assign right = $signed({1'b0, right_piece});
-      end
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      logic [SumW-1:0] x;
+      logic [SumW-1:0] y;
+      logic [SumW-1:0] z;
 
-      always_ff @(posedge clk) begin
-        product_q[i*MultiplierChunks+j] <= left * right;
-      end
+      assign x = product_row[level][3*group];
+      assign y = product_row[level][3*group+1];
+      assign z = product_row[level][3*group+2];
+      assign product_row[level+1][2*group] = x ^ y ^ z;
+      assign product_row[level+1][2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
+    end
+
+    for (genvar rest = 3 * Groups; rest < Count; rest++) begin : g_pass
+      assign product_row[level+1][rest-Groups] = product_row[level][rest];
+    end
+
+    for (genvar spare = Count - Groups; spare < ProductRows; spare++) begin : g_spare
+      assign product_row[level+1][spare] = '0;
     end
   end
 
+  // Product in carry-save form
+  logic [1:0][SumW-1:0] product_q;
+  logic [AddendN-1:0][SumW-1:0] addend_q;
   logic clear_q;
 
   always_ff @(posedge clk) begin
-    addend_q <= addend;
-    clear_q  <= clear;
+    product_q <= {product_row[ProductLevels][1], product_row[ProductLevels][0]};
+    addend_q  <= addend;
+    clear_q   <= clear;
   end
 
-  // Compressor tree
+  // Sum tree
   logic [Levels:0][Rows-1:0][SumW-1:0] row;
 
-  for (genvar i = 0; i < MultiplicandChunks; i++) begin : g_row_i
-    for (genvar j = 0; j < MultiplierChunks; j++) begin : g_row_j
-      localparam int unsigned Index = i * MultiplierChunks + j;
-      assign row[0][Index] = clear_q ? '0 : SumW'($signed(product_q[Index])) << ((i + j) * ChunkW);
-    end
-  end
+  assign row[0][0] = clear_q ? '0 : product_q[0];
+  assign row[0][1] = clear_q ? '0 : product_q[1];
 
   for (genvar index = 0; index < AddendN; index++) begin : g_row_addend
-    assign row[0][ProductN+index] = addend_q[index];
+    assign row[0][2+index] = addend_q[index];
   end
 
   for (genvar level = 0; level < Levels; level++) begin : g_level
-    localparam int unsigned Count = rows_after(level);
+    localparam int unsigned Count = rows_after(Rows, level);
     localparam int unsigned Groups = Count / 3;
 
     for (genvar group = 0; group < Groups; group++) begin : g_group
