@@ -190,6 +190,7 @@ module gi_regs
   logic int_status_write;
   logic int_enable_write;
   logic command_step;
+  logic command_slew;
 
   gi_phc_time_t snap_time;
   logic [EpochW-1:0] snap_epoch;
@@ -493,15 +494,32 @@ module gi_regs
     end
   end
 
-  // PHC commands. A written step wins over a servo step in the same cycle, which is lost.
-  assign command_step = write_ok && (reg_sel == RegCmd) && request.data[0];
+  // PHC commands. We decode the two command writes from the bus in the setup phase, because the
+  // full decode of the access cycle leaves too little time to steer the command registers. Both
+  // addresses are outside every register window, so the short decode agrees with write_ok.
+  logic step_request;
+  logic slew_request;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_request <= 1'b0;
+      slew_request <= 1'b0;
+    end else if (psel) begin
+      step_request <= pwrite && (paddr == AddrCmd) && pwdata[0] && (pstrb == '1);
+      slew_request <= pwrite && (paddr == AddrSlewCycles) && (pstrb == '1);
+    end
+  end
+
+  // A written step wins over a servo step in the same cycle, which is lost.
+  assign command_step = access && step_request && (32'(step_ns) < NsPerSecond);
+  assign command_slew = access && slew_request;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phc_cmd <= '0;
     end else begin
       phc_cmd.step <= command_step || servo_step.valid;
-      phc_cmd.slew <= write_ok && (reg_sel == RegSlewCycles);
+      phc_cmd.slew <= command_slew;
       if (command_step) begin
         phc_cmd.step_sec <= step_sec;
         phc_cmd.step_ns  <= step_ns;
@@ -509,7 +527,7 @@ module gi_regs
         phc_cmd.step_sec <= servo_step.sec;
         phc_cmd.step_ns  <= servo_step.ns;
       end
-      if (write_ok && (reg_sel == RegSlewCycles)) begin
+      if (command_slew) begin
         phc_cmd.slew_word   <= slew_word;
         phc_cmd.slew_cycles <= request.data;
       end
@@ -692,6 +710,14 @@ module gi_regs
 
   a_step_ns_range :
   assert property (@(posedge clk) disable iff (!rst_n) phc_cmd.step |-> 32'(phc_cmd.step_ns) < NsPerSecond);
+
+  // The command writes decoded in the setup phase are the writes of the full decode
+  a_command_step_decode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    command_step == (write_ok && (reg_sel == RegCmd) && request.data[0]));
+
+  a_command_slew_decode :
+  assert property (@(posedge clk) disable iff (!rst_n) command_slew == (write_ok && (reg_sel == RegSlewCycles)));
 
   a_written_step_wins :
   assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
