@@ -100,8 +100,6 @@ module gi_servo_mac
 
   // Stage 1: operands. A taken term negates its multiplier limb, so the column sum only adds.
   localparam int unsigned MultiplierW = OperandW + 1;
-  localparam int unsigned SplitW = 9;
-  localparam int unsigned PartW = OperandW + MultiplierW - SplitW + 1;
 
   logic issue_valid;
   logic issue_first;
@@ -133,13 +131,76 @@ module gi_servo_mac
     end
   end
 
-  // Stage 2: partial products of the low and high multiplier bits
+  // Stage 2: product in carry-save form. Every multiplier bit selects one row of the
+  // multiplicand, and a 3:2 tree folds the rows into two, so no carry ripples through this
+  // stage. The sign bit weighs -2^17, so its row holds the inverted multiplicand and one
+  // more row adds the one that completes the negation.
+  localparam int unsigned Rows = MultiplierW + 1;
+
+  // Rows left after a number of 3:2 levels
+  function automatic int unsigned rows_after(int unsigned levels);
+    int unsigned count;
+    count = Rows;
+    for (int unsigned level = 0; level < levels; level++) begin
+      count = count - count / 3;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned tree_levels();
+    int unsigned count;
+    int unsigned levels;
+    count  = Rows;
+    levels = 0;
+    while (count > 2) begin
+      count = count - count / 3;
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  localparam int unsigned Levels = tree_levels();
+
+  logic [Levels:0][Rows-1:0][ProductW-1:0] row;
+
+  for (genvar bit_index = 0; bit_index < MultiplierW - 1; bit_index++) begin : g_row
+    assign row[0][bit_index] = operand_b[bit_index] ? ProductW'(operand_a) << bit_index : '0;
+  end
+
+  assign row[0][MultiplierW-1] = operand_b[MultiplierW-1] ? ~ProductW'(operand_a) << (MultiplierW - 1) : '0;
+  assign row[0][MultiplierW]   = ProductW'(operand_b[MultiplierW-1]) << (MultiplierW - 1);
+
+  for (genvar level = 0; level < Levels; level++) begin : g_level
+    localparam int unsigned Count = rows_after(level);
+    localparam int unsigned Groups = Count / 3;
+
+    for (genvar group = 0; group < Groups; group++) begin : g_group
+      logic [ProductW-1:0] x;
+      logic [ProductW-1:0] y;
+      logic [ProductW-1:0] z;
+
+      assign x = row[level][3*group];
+      assign y = row[level][3*group+1];
+      assign z = row[level][3*group+2];
+      assign row[level+1][2*group] = x ^ y ^ z;
+      assign row[level+1][2*group+1] = ((x & y) | (x & z) | (y & z)) << 1;
+    end
+
+    for (genvar rest = 3 * Groups; rest < Count; rest++) begin : g_pass
+      assign row[level+1][rest-Groups] = row[level][rest];
+    end
+
+    for (genvar spare = Count - Groups; spare < Rows; spare++) begin : g_spare
+      assign row[level+1][spare] = '0;
+    end
+  end
+
   logic part_valid;
   logic part_first;
   logic part_last;
   logic [ColW-1:0] part_col;
-  logic signed [PartW-1:0] part_low;
-  logic signed [PartW-1:0] part_high;
+  logic [ProductW-1:0] part_sum;
+  logic [ProductW-1:0] part_carry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,18 +216,44 @@ module gi_servo_mac
 
   always_ff @(posedge clk) begin
     if (issue_valid) begin
-      part_col  <= issue_col;
-      part_low  <= PartW'(operand_a * $signed({1'b0, operand_b[SplitW-1:0]}));
-      part_high <= PartW'(operand_a * $signed(operand_b[MultiplierW-1:SplitW]));
+      part_col   <= issue_col;
+      part_sum   <= row[Levels][0];
+      part_carry <= row[Levels][1];
     end
   end
 
-  // Stage 3: product
+  // Stage 3: product. The add runs in three parts, the upper two for a carry of 0 and 1 from
+  // the part below, because one carry chain of 34 bits does not fit the clock. A part with a
+  // carry takes it below its lowest bit, so that it shares no partial sum with the other.
+  localparam int unsigned AddPartW = 12;
+  localparam int unsigned AddTopW = ProductW - 2 * AddPartW;
+
+  function automatic logic [AddPartW:0] add_part(input logic [AddPartW-1:0] a, input logic [AddPartW-1:0] b,
+                                                 input logic carry_in);
+    return (AddPartW + 1)'(({1'b0, a, carry_in} + {1'b0, b, carry_in}) >> 1);
+  endfunction
+
   logic product_valid;
   logic product_first;
   logic product_last;
   logic [ColW-1:0] product_col;
   logic signed [ProductW-1:0] product;
+  logic [AddPartW:0] add_low;
+  logic [1:0][AddPartW:0] add_mid;
+  logic [1:0][AddTopW-1:0] add_top;
+  logic [AddPartW:0] add_mid_picked;
+
+  assign add_low = add_part(part_sum[AddPartW-1:0], part_carry[AddPartW-1:0], 1'b0);
+
+  for (genvar carry_in = 0; carry_in < 2; carry_in++) begin : g_add_carry
+    assign add_mid[carry_in] = add_part(
+        part_sum[2*AddPartW-1:AddPartW], part_carry[2*AddPartW-1:AddPartW], 1'(carry_in)
+    );
+    assign add_top[carry_in] = AddTopW'(({part_sum[ProductW-1:2*AddPartW], 1'(carry_in)}
+                                         + {part_carry[ProductW-1:2*AddPartW], 1'(carry_in)}) >> 1);
+  end
+
+  assign add_mid_picked = add_mid[add_low[AddPartW]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,7 +270,7 @@ module gi_servo_mac
   always_ff @(posedge clk) begin
     if (part_valid) begin
       product_col <= part_col;
-      product     <= ProductW'(part_low) + (ProductW'(part_high) <<< SplitW);
+      product     <= {add_top[add_mid_picked[AddPartW]], add_mid_picked[AddPartW-1:0], add_low[AddPartW-1:0]};
     end
   end
 
@@ -203,7 +290,15 @@ module gi_servo_mac
   logic [LimbW:0] low_next;
   logic signed [HighW-1:0] high_next;
 
-  assign shift = !product_first && (product_col != acc_col);
+  // The column step is decided a cycle ahead, from the column on its way in and the one it will
+  // meet, to keep the compare off the carry chains below.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shift <= 1'b0;
+    end else if (part_valid) begin
+      shift <= !part_first && (part_col != (product_valid ? product_col : acc_col));
+    end
+  end
 
   // A new column starts from the old one shifted down by a limb, its carry now entering the low limb
   always_comb begin
@@ -263,6 +358,10 @@ module gi_servo_mac
   // Columns only ever advance by one, so no limb is skipped
   a_column_step :
   assert property (@(posedge clk) disable iff (!rst_n) product_valid && shift |-> product_col == acc_col + ColW'(1));
+
+  a_shift_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    product_valid |-> shift == (!product_first && product_col != acc_col));
 
   a_first_column :
   assert property (@(posedge clk) disable iff (!rst_n) product_valid && product_first |-> product_col == '0);
