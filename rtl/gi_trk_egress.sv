@@ -134,9 +134,9 @@ module gi_trk_egress
   port_mask_t stamped_q;
   port_mask_t slot_read_q;
   port_mask_t [Ports-1:0] same_entry_q;
+  port_mask_t on_allocate_q;
   port_mask_t on_found_q;
   port_mask_t on_age_q;
-  index_t allocate_index_q;
 
   always_ff @(posedge clk) begin
     for (int port = 0; port < Ports; port++) begin
@@ -154,28 +154,36 @@ module gi_trk_egress
         same_entry_q[port][other] <= arriving_index[port] == index[other];
       end
     end
-    allocate_index_q <= allocate_index;
   end
 
-  logic allocate_q;
   logic found_q;
   port_mask_t finish_q;
   port_mask_t stamp_q;
   port_mask_t read_q;
 
+  // The allocation of this cycle is compared with the arriving entries now, because it is
+  // decided late and the retirement of the next cycle depends on it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      allocate_q <= 1'b0;
-      found_q    <= 1'b0;
-      finish_q   <= '0;
-      stamp_q    <= '0;
-      read_q     <= '0;
+      on_allocate_q <= '0;
     end else begin
-      allocate_q <= allocate;
-      found_q    <= found;
-      finish_q   <= finish;
-      stamp_q    <= stamp;
-      read_q     <= read;
+      for (int port = 0; port < Ports; port++) begin
+        on_allocate_q[port] <= allocate && arriving_index[port] == allocate_index;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_q  <= 1'b0;
+      finish_q <= '0;
+      stamp_q  <= '0;
+      read_q   <= '0;
+    end else begin
+      found_q  <= found;
+      finish_q <= finish;
+      stamp_q  <= stamp;
+      read_q   <= read;
     end
   end
 
@@ -184,17 +192,19 @@ module gi_trk_egress
   port_mask_t killed;
   port_mask_t handle_live;
   port_mask_t entry_matched;
+  port_mask_t [Ports-1:0] done_merged;
   port_mask_t [Ports-1:0] entry_done;
   port_mask_t entry_stamped;
   port_mask_t entry_read;
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      renewed[port] = allocate_q && allocate_index_q == index[port];
+      renewed[port] = on_allocate_q[port];
       killed[port] = |({on_age_q[port], same_entry_q[port]} & killed_valid_q);
       handle_live[port] = renewed[port] ? renewed_live_q[port] : live_q[port] && !killed[port];
       entry_matched[port] = !renewed[port] && (matched_q[port] || (found_q && on_found_q[port]));
-      entry_done[port] = renewed[port] ? '0 : done_q[port] | (same_entry_q[port] & finish_q);
+      done_merged[port] = done_q[port] | (same_entry_q[port] & finish_q);
+      entry_done[port] = renewed[port] ? '0 : done_merged[port];
       entry_stamped[port] = !renewed[port] && (stamped_q[port] || (same_entry_q[port][port] && stamp_q[port]));
       entry_read[port] = !renewed[port] && (slot_read_q[port] || (same_entry_q[port][port] && read_q[port]));
     end
@@ -218,9 +228,12 @@ module gi_trk_egress
       for (int earlier = 0; earlier < port; earlier++) begin
         done_before[earlier] = same_handle_q[port][earlier] && finishing[earlier];
       end
-      covered[port] = ((entry_done[port] | done_before | port_mask_t'(1 << port)) & egr_q[port].dest_mask)
+      covered[port] = ((done_merged[port] | done_before | port_mask_t'(1 << port)) & egr_q[port].dest_mask)
                    == egr_q[port].dest_mask;
-      may_retire[port] = finishing[port] && handle_live[port] && entry_matched[port] && covered[port];
+
+      // A renewed entry is never matched, so the renewal only masks the retirement at the end
+      may_retire[port] = finishing[port] && live_q[port] && !killed[port]
+                      && (matched_q[port] || (found_q && on_found_q[port])) && covered[port] && !renewed[port];
     end
 
     for (int port = 0; port < Ports; port++) begin
