@@ -42,6 +42,9 @@ module gi_pdly_engine
   localparam int unsigned RatioSpanW = 65;
   localparam int unsigned RatioNumW = RatioSpanW + RrFracW;
   localparam int unsigned SampleW = LinkDelayW + 1;
+  localparam int unsigned DiffPartW = 8;
+  localparam int unsigned DiffParts = LinkDelayW / DiffPartW;
+  localparam int unsigned HalfW = LinkDelayW / 2;
   localparam int unsigned JobCycleLimit = 142;
 
   typedef enum logic [4:0] {
@@ -193,8 +196,11 @@ module gi_pdly_engine
   logic [TurnW-1:0] turn_q;
   logic [RatioSpanW-1:0] span_q;
   logic span_ok_q;
-  logic [SampleW-1:0] diff_q;
-  logic [SampleW-1:0] shifted_q;
+  logic [LinkDelayW-1:0] diff_raw_q;
+  logic [LinkDelayW-1:0] diff_zero_q;
+  logic [DiffParts-1:0] diff_part_borrow_q;
+  logic [HalfW:0] mean_low_q;
+  logic [HalfW-1:0] shifted_high_q;
   logic ratio_ok_q;
   logic [RrW-1:0] ratio_q;
 
@@ -364,7 +370,47 @@ module gi_pdly_engine
 
   assign y_ok = (acc_q[AccW-1:LinkDelayW+1] == '0);
   assign sample_d = acc_q[LinkDelayW:1];
-  assign shifted = $signed(diff_q) >>> shift_q;
+
+  // Averager. The sample's difference to the mean is subtracted in four parts side by side in
+  // the check state, and the borrows between the parts are applied in the first average cycle,
+  // where a borrow into a part flips its bits up to the lowest one set. The first average cycle
+  // also adds the low half of the mean, and the second the high half. No add then spans more
+  // than half the word, because one carry chain of 32 bits does not fit the clock.
+
+  logic [LinkDelayW-1:0] diff_raw;
+  logic [LinkDelayW-1:0] diff_zero;
+  logic [DiffParts-1:0] diff_part_borrow;
+  logic [DiffParts:0] diff_borrow;
+  logic [SampleW-1:0] difference;
+  logic [HalfW:0] mean_low;
+
+  for (genvar part = 0; part < DiffParts; part++) begin : g_diff_part
+    logic [DiffPartW:0] raw;
+
+    assign raw = {1'b0, sample_d[part*DiffPartW+:DiffPartW]} - {1'b0, mean_in_q[part*DiffPartW+:DiffPartW]};
+    assign diff_raw[part*DiffPartW+:DiffPartW] = raw[DiffPartW-1:0];
+    assign diff_part_borrow[part] = raw[DiffPartW];
+
+    for (genvar bit_index = 0; bit_index < DiffPartW; bit_index++) begin : g_bit
+      assign diff_zero[part*DiffPartW+bit_index] = raw[bit_index:0] == '0;
+    end
+  end
+
+  assign diff_borrow[0] = 1'b0;
+
+  for (genvar part = 0; part < DiffParts; part++) begin : g_diff_borrow
+    logic [DiffPartW-1:0] flip;
+
+    assign flip = {diff_zero_q[part*DiffPartW+:DiffPartW-1], 1'b1} & {DiffPartW{diff_borrow[part]}};
+    assign difference[part*DiffPartW+:DiffPartW] = diff_raw_q[part*DiffPartW+:DiffPartW] ^ flip;
+    assign diff_borrow[part+1] = diff_part_borrow_q[part]
+                              || (diff_borrow[part] && diff_zero_q[part*DiffPartW+DiffPartW-1]);
+  end
+
+  assign difference[LinkDelayW] = diff_borrow[DiffParts];
+  assign shifted = $signed(difference) >>> shift_q;
+  assign mean_low = {1'b0, mean_in_q[HalfW-1:0]} + {1'b0, shifted[HalfW-1:0]};
+
   assign takes_part = job_q.two_step && (job_q.t3 != '0);
   assign same_responder = anchor_valid_in_q && (job_q.responder == anchor_responder_in_q);
   assign count_next = {1'b0, count_in_q} + 1'b1;
@@ -517,10 +563,13 @@ module gi_pdly_engine
     end
 
     if (state_q == EngLinkCheck) begin
-      diff_q <= {1'b0, sample_d} - {1'b0, mean_in_q};
+      diff_raw_q         <= diff_raw;
+      diff_zero_q        <= diff_zero;
+      diff_part_borrow_q <= diff_part_borrow;
     end
     if (state_q == EngLinkAverage && !phase_q) begin
-      shifted_q <= shifted;
+      mean_low_q     <= mean_low;
+      shifted_high_q <= shifted[LinkDelayW-1:HalfW];
     end
 
     if (state_q == EngRatioDivide) begin
@@ -534,6 +583,11 @@ module gi_pdly_engine
   end
 
   // Port updates
+  logic [HalfW-1:0] mean_high;
+
+  assign mean_high = HalfW'(({mean_in_q[LinkDelayW-1:HalfW], mean_low_q[HalfW]}
+                             + {shifted_high_q, mean_low_q[HalfW]}) >> 1);
+
   always_comb begin
     write_mean = 1'b0;
     mean_value = sample_d;
@@ -553,7 +607,7 @@ module gi_pdly_engine
       end
       EngLinkAverage: begin
         write_mean   = phase_q;
-        mean_value   = mean_in_q + shifted_q[LinkDelayW-1:0];
+        mean_value   = {mean_high, mean_low_q[HalfW-1:0]};
         exchange_now = phase_q;
       end
       EngWindow: begin
@@ -621,7 +675,7 @@ module gi_pdly_engine
   // Outputs this unit has no use for
   logic unused_signals;
 
-  assign unused_signals = ^{port_cfg, mul_busy, div_busy, div_remainder, mul_product[2*MulW-1:RrFracW+ScaledW], shifted_q[SampleW-1]};
+  assign unused_signals = ^{port_cfg, mul_busy, div_busy, div_remainder, mul_product[2*MulW-1:RrFracW+ScaledW], shifted[SampleW-1:LinkDelayW]};
 
 `ifndef SYNTHESIS
   a_grant_only_idle :
