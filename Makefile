@@ -10,6 +10,7 @@ PYTHON ?= python3
 VERILATOR ?= verilator
 SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
+CPU_TIME ?= /usr/bin/time
 
 # Units whose mutants run in CI
 MUTANT_UNITS ?= parse egress patch phc rtc regs common trk pdly servo
@@ -19,8 +20,8 @@ FORMAT_FILES := $(shell find rtl dv/tb -name '*.sv' -o -name '*.svh' 2>/dev/null
 SUITES ?= $(sort $(patsubst dv/tests/%/suite.mk,%,$(wildcard dv/tests/*/suite.mk)))
 TEST_DIR := $(BUILD_DIR)/test
 
-.PHONY: all ci ci-step lint lint-verilator lint-slang lint-format lint-filelist elab synth test test-runs coverage mutants \
-  probes clean FORCE
+.PHONY: all ci ci-step lint lint-verilator lint-slang lint-format lint-filelist elab synth test test-models test-runs \
+  coverage mutants probes clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test elab
@@ -51,8 +52,8 @@ ci:
 	done; \
 	echo "== time"; \
 	for step in $(CI_STEPS); do \
-	  read code seconds < $(CI_DIR)/$$step.status; \
-	  printf '  %-9s %5s s, exit %s\n' $$step "$$seconds" "$$code"; \
+	  read code seconds cpu < $(CI_DIR)/$$step.status; \
+	  printf '  %-9s %5s s, %6s s CPU, exit %s\n' $$step "$$seconds" "$$cpu" "$$code"; \
 	done; \
 	echo "  all       $$(( $$(date +%s) - start )) s"; \
 	summary=$$(grep -h '^[0-9]* passed, [0-9]* failed$$' $(CI_DIR)/test.log 2>/dev/null | tail -1); \
@@ -61,11 +62,12 @@ ci:
 
 ci-step:
 	@echo "  start     $(STEP)"
-	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory $(STEP) $(if $(filter mutants probes,$(STEP)),JOBS=$(CI_MUTANT_JOBS)) \
+	@$(CPU_TIME) -f '%e %U %S' -o $(CI_DIR)/$(STEP).time \
+	  $(MAKE) --no-print-directory $(STEP) $(if $(filter mutants probes,$(STEP)),JOBS=$(CI_MUTANT_JOBS)) \
 	  > $(CI_DIR)/$(STEP).log 2>&1; \
 	code=$$?; \
-	echo $$code $$(( $$(date +%s) - start )) > $(CI_DIR)/$(STEP).status; \
+	echo $$code $$(awk 'END { printf "%d %d", $$1 + 0.5, $$2 + $$3 + 0.5 }' $(CI_DIR)/$(STEP).time) \
+	  > $(CI_DIR)/$(STEP).status; \
 	echo "  done      $(STEP) (exit $$code)"
 
 # Lint
@@ -188,7 +190,11 @@ cocotb_env = COCOTB_TEST_MODULES=$(call module_of,$(1)) \
 # It carries line and branch coverage, so the coverage target only merges what the runs wrote
 VERILATOR_TEST_FLAGS := -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
   --assert --timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --coverage-line
+  --coverage-line --output-split 20000 --output-split-cfuncs 5000
+
+# The runs spend their time in the Python testbench, so a model built at -O1 runs as fast as one at -Os, the
+# default, and builds in half the CPU time
+VERILATOR_MAKE_FLAGS ?= OPT_FAST=-O1
 
 run_sim = $(call sim_cocotb,$($(1).sources),$($(1).top))
 run_verilator = $(TEST_DIR)/$(1)/verilator.obj/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED) \
@@ -196,18 +202,19 @@ run_verilator = $(TEST_DIR)/$(1)/verilator.obj/Vtop +verilator+rand+reset+2 +ver
 
 define suite_rules
 $(TEST_DIR)/$(1)/verilator.obj/Vtop: $(call source_files,$($(1).sources)) dv/tests/$(1)/suite.mk
-	@rm -f $$@
+	@rm -f $$@ $$(@D)/../verilator.build.time
 	@mkdir -p $$(@D)
 	@echo "  build     $(1) [verilator]"
-	@start=$$$$(date +%s); { $(VERILATOR) $(VERILATOR_TEST_FLAGS) -Mdir $$(@D) --top-module $($(1).top) \
+	@{ $(CPU_TIME) -f '%e %U %S' -a -o $$(@D)/../verilator.build.time \
+	    $(VERILATOR) $(VERILATOR_TEST_FLAGS) -Mdir $$(@D) --top-module $($(1).top) \
 	    -LDFLAGS "-Wl,-rpath,$$(COCOTB_LIB_DIR) -L$$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	    $(call source_args,$($(1).sources)) $$(COCOTB_SHARE)/lib/verilator/verilator.cpp && \
-	  $$(MAKE) -C $$(@D) -f Vtop.mk; } > $$(@D)/../verilator.build.log 2>&1 || \
-	  echo "  FAILED    $(1) [verilator] build, see $$(@D)/../verilator.build.log"; \
-	  echo $$$$(( $$$$(date +%s) - start )) > $$(@D)/../verilator.build.seconds
+	  $(CPU_TIME) -f '%e %U %S' -a -o $$(@D)/../verilator.build.time \
+	    $$(MAKE) -C $$(@D) -f Vtop.mk $(VERILATOR_MAKE_FLAGS); } > $$(@D)/../verilator.build.log 2>&1 || \
+	  echo "  FAILED    $(1) [verilator] build, see $$(@D)/../verilator.build.log"
 
-$(addsuffix /status,$(foreach module,$($(1).modules),$(TEST_DIR)/$(1)/verilator/$(module))): \
-  $(TEST_DIR)/$(1)/verilator.obj/Vtop
+$(addsuffix /status,$(addprefix $(TEST_DIR)/$(1)/verilator/,$(sort $($(1).modules) \
+  $(foreach module,$($(1).modules),$(call parts_of,$(1),$(module)))))): $(TEST_DIR)/$(1)/verilator.obj/Vtop
 
 $(TEST_DIR)/$(1)/sim.compile: $(call source_files,$($(1).sources)) FORCE
 	@mkdir -p $$(@D)
@@ -216,18 +223,25 @@ $(TEST_DIR)/$(1)/sim.compile: $(call source_files,$($(1).sources)) FORCE
 endef
 $(foreach suite,$(SUITES),$(eval $(call suite_rules,$(suite))))
 
+# The status file holds the exit code, the wall-clock seconds and the CPU seconds of the run
 $(TEST_DIR)/%/status: FORCE
-	@rm -f $(@D)/results.xml $(@D)/run.log $(@D)/coverage.dat $(@D)/cover.json
+	@rm -f $(@D)/results.xml $(@D)/run.log $(@D)/coverage.dat $(@D)/cover.json $(@D)/time
 	@mkdir -p $(@D)
 	@echo "  run       $(call suite_of,$*)/$(call module_of,$*) [$(call simulator_of,$*)]"
-	@start=$$(date +%s); $(call cocotb_env,$*) timeout --kill-after=30 $(TEST_TIMEOUT) \
+	@$(call cocotb_env,$*) $(CPU_TIME) -f '%e %U %S' -o $(@D)/time timeout --kill-after=30 $(TEST_TIMEOUT) \
 	  $(call run_$(call simulator_of,$*),$(call suite_of,$*),$(abspath $(@D))) \
-	  > $(@D)/run.log 2>&1; echo $$? $$(( $$(date +%s) - start )) > $@
+	  > $(@D)/run.log 2>&1; code=$$?; echo $$code $$(awk 'END { printf "%d %d", $$1 + 0.5, $$2 + $$3 + 0.5 }' $(@D)/time) > $@
+
+# The Verilator models are built first with every job, so that their compiles do not wait behind long runs
+MODELS := $(if $(filter verilator,$(SIMULATORS)),$(foreach suite,$(SUITES),$(TEST_DIR)/$(suite)/verilator.obj/Vtop))
 
 test:
 	$(file >$(shell mkdir -p $(TEST_DIR))$(TEST_DIR)/runs.tsv,$(foreach run,$(RUNS),$(call run_row,$(run))$(newline)))
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-models || true
 	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs || true
 	@$(PYTHON) dv/summary.py $(TEST_DIR)/runs.tsv
+
+test-models: $(MODELS)
 
 test-runs: $(patsubst %,$(TEST_DIR)/%/status,$(RUNS))
 

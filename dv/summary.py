@@ -9,20 +9,40 @@ TIMEOUT_EXIT = 124
 
 
 def run_status(run_dir):
-    """Exit code and wall-clock seconds of a run, each None where unknown."""
+    """Exit code, wall-clock seconds and CPU seconds of a run, each None where unknown."""
     try:
         words = (Path(run_dir) / "status").read_text().split()
         exit_code = int(words[0])
     except (OSError, ValueError, IndexError):
-        return None, None
-    seconds = int(words[1]) if len(words) > 1 and words[1].isdigit() else None
-    return exit_code, seconds
+        return None, None, None
+    seconds, cpu = (int(word) if word.isdigit() else None for word in (words + ["", ""])[1:3])
+    return exit_code, seconds, cpu
+
+
+def build_time(path):
+    """Wall-clock and CPU seconds summed over the lines of a time file, or None where it has none."""
+    try:
+        lines = Path(path).read_text().splitlines()
+    except OSError:
+        return None
+    wall = cpu = 0.0
+    found = False
+    for line in lines:
+        try:
+            figures = [float(word) for word in line.split()]
+        except ValueError:
+            continue
+        if len(figures) == 3:
+            wall += figures[0]
+            cpu += figures[1] + figures[2]
+            found = True
+    return (round(wall), round(cpu)) if found else None
 
 
 def judge(run_dir):
     """Return the (test, passed) pairs of a run and the problems of the run itself."""
     run_dir = Path(run_dir)
-    exit_code, _ = run_status(run_dir)
+    exit_code = run_status(run_dir)[0]
     try:
         root = ElementTree.parse(run_dir / "results.xml").getroot()
     except (OSError, ElementTree.ParseError):
@@ -58,14 +78,16 @@ def report_times(rows, durations):
     """Verilator build times and the longest runs, for the time budget of CI."""
     suites = sorted({row[0] for row in rows})
     for suite in suites:
-        path = Path(rows[0][3]).parents[2] / suite / "verilator.build.seconds"
-        if path.is_file():
-            print(f"  time      {suite} Verilator build {path.read_text().strip()} s")
+        figures = build_time(Path(rows[0][3]).parents[2] / suite / "verilator.build.time")
+        if figures:
+            print(f"  time      {suite} Verilator build {figures[0]} s, {figures[1]} s CPU")
     for simulator in sorted({row[1] for row in rows}):
-        total = sum(seconds for seconds, label in durations if label.endswith(f"[{simulator}]"))
-        print(f"  time      runs on {simulator}: {total} s in all")
-    for seconds, label in sorted(durations, reverse=True)[:8]:
-        print(f"  time      {label} {seconds} s")
+        runs = [(seconds, cpu) for seconds, cpu, label in durations if label.endswith(f"[{simulator}]")]
+        total = sum(seconds for seconds, _ in runs)
+        total_cpu = sum(cpu or 0 for _, cpu in runs)
+        print(f"  time      runs on {simulator}: {total} s, {total_cpu} s CPU in all")
+    for seconds, cpu, label in sorted(durations, key=lambda item: item[0], reverse=True)[:12]:
+        print(f"  time      {label} {seconds} s, {cpu} s CPU")
 
 
 def main():
@@ -82,9 +104,9 @@ def main():
         suite, simulator, module, run_dir = row[:4]
         known = row[4].split() if len(row) > 4 else []
         tests, problems, _ = judge(run_dir)
-        seconds = run_status(run_dir)[1]
+        _, seconds, cpu = run_status(run_dir)
         if seconds is not None:
-            durations.append((seconds, f"{suite}/{module} [{simulator}]"))
+            durations.append((seconds, cpu, f"{suite}/{module} [{simulator}]"))
         counts = per_suite.setdefault(suite, [0, 0])
         label = f"{suite}/{module} [{simulator}]"
         for test, ok in tests:
