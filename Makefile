@@ -166,6 +166,16 @@ tab := $(shell printf '\t')
 suite_of = $(word 1,$(subst /, ,$(1)))
 simulator_of = $(word 2,$(subst /, ,$(1)))
 module_of = $(word 3,$(subst /, ,$(1)))
+cocotb_module_of = $(word 1,$(subst ., ,$(call module_of,$(1))))
+case_of = $(word 2,$(subst ., ,$(call module_of,$(1))))
+split_cases = $(subst +, ,$(patsubst $(call cocotb_module_of,$(1)).%,%,$(filter $(call cocotb_module_of,$(1)).%,\
+  $($(call suite_of,$(1)).split))))
+empty :=
+space := $(empty) $(empty)
+# A given TEST_FILTER takes the place of the filter of a part
+part_filter = $(if $(TEST_FILTER),$(TEST_FILTER),$(if $(call case_of,$(1)),^$(call cocotb_module_of,$(1))\.$(if \
+  $(filter rest,$(call case_of,$(1))),(?!($(subst $(space),|,$(call split_cases,$(1))))$$),($(subst +,|,$(call \
+  case_of,$(1))))$$)))
 run_row = $(subst /,$(tab),$(1))$(tab)$(TEST_DIR)/$(1)$(tab)$($(call suite_of,$(1)).known)
 
 COCOTB_LIB_DIR = $(eval COCOTB_LIB_DIR := $(shell $(PYTHON) -m cocotb_tools.config --lib-dir))$(COCOTB_LIB_DIR)
@@ -175,13 +185,13 @@ GPI_USERS = $(eval GPI_USERS := $(shell $(PYTHON) -m cocotb_tools.config --libpy
 PYGPI_PYTHON_BIN = $(eval PYGPI_PYTHON_BIN := $(shell $(PYTHON) -m cocotb_tools.config --python-bin))$(PYGPI_PYTHON_BIN)
 
 # $(call cocotb_env,SUITE/SIMULATOR/MODULE)
-cocotb_env = COCOTB_TEST_MODULES=$(call module_of,$(1)) \
+cocotb_env = COCOTB_TEST_MODULES=$(call cocotb_module_of,$(1)) \
   COCOTB_TOPLEVEL=$($(call suite_of,$(1)).top) \
   TOPLEVEL_LANG=verilog \
   COCOTB_RESULTS_FILE=$(abspath $(TEST_DIR)/$(1)/results.xml) \
   COCOTB_RANDOM_SEED=$(SEED) \
   COCOTB_ANSI_OUTPUT=0 \
-  $(if $(TEST_FILTER),COCOTB_TEST_FILTER='$(TEST_FILTER)') \
+  $(if $(call part_filter,$(1)),COCOTB_TEST_FILTER='$(call part_filter,$(1))') \
   PYGPI_PYTHON_BIN=$(PYGPI_PYTHON_BIN) \
   GPI_USERS='$(GPI_USERS)' \
   PYTHONPATH=$(CURDIR)/dv/tests/$(call suite_of,$(1)):$(CURDIR)/dv/model:$(CURDIR)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
