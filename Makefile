@@ -101,17 +101,23 @@ synth:
 	@$(synth_run)
 
 # Formal proofs of the units at reduced size, reachability of their cover points, and the
-# equivalence proofs of surviving mutants. The unit proofs run side by side, each on one core,
+# equivalence proofs of surviving mutants. All of them run side by side, each proof on one core,
 # and any that fails or stays undecided fails the target.
 
 .PHONY: formal
 
 FORMAL_PROOFS := gi_trk gi_rtc gi_parse_queue gi_phc gi_egress gi_patch
+FORMAL_MUTANTS := $(shell awk -F'\t' '$$9 ~ /^proved equivalent/ { print $$1 }' dv/mutants/mutants.tsv)
 
 formal:
-	@mkdir -p $(BUILD_DIR)/formal
-	@rm -f $(BUILD_DIR)/formal/*.result
-	@for proof in $(FORMAL_PROOFS); do \
+	@mkdir -p $(BUILD_DIR)/formal/mutants
+	@rm -f $(BUILD_DIR)/formal/*.result $(BUILD_DIR)/formal/mutants/*.result
+	@for row in $(FORMAL_MUTANTS); do \
+	  ( $(PYTHON) formal/mutants/prove.py --ids $$row --work $(abspath $(BUILD_DIR))/formal/mutants \
+	      > $(BUILD_DIR)/formal/mutants/$$row.log 2>&1; \
+	    echo $$? > $(BUILD_DIR)/formal/mutants/$$row.result ) & \
+	done; \
+	for proof in $(FORMAL_PROOFS); do \
 	  ( start=$$(date +%s); \
 	    (cd formal && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD_DIR))/formal/$$proof $$proof.sby) \
 	      > $(BUILD_DIR)/formal/$$proof.log 2>&1; \
@@ -125,7 +131,11 @@ formal:
 	  echo "formal $$proof: $$([ $$result -eq 0 ] && echo passed || echo FAILED) in $$seconds s"; \
 	  [ $$result -eq 0 ] || status=1; \
 	done; \
-	$(PYTHON) formal/mutants/prove.py --work $(abspath $(BUILD_DIR))/formal/mutants || status=1; \
+	for row in $(FORMAL_MUTANTS); do \
+	  cat $(BUILD_DIR)/formal/mutants/$$row.log; \
+	  read result < $(BUILD_DIR)/formal/mutants/$$row.result || result=1; \
+	  [ $$result -eq 0 ] || status=1; \
+	done; \
 	exit $$status
 
 # Test suites, each module a run of its own on every simulator
@@ -135,11 +145,13 @@ SUITE_TOPLEVEL :=
 SUITE_SOURCES :=
 SUITE_MODULES :=
 SUITE_KNOWN :=
+SUITE_SPLIT :=
 include dv/tests/$(1)/suite.mk
 $(1).top := $$(strip $$(SUITE_TOPLEVEL))
 $(1).sources := $$(strip $$(SUITE_SOURCES))
 $(1).modules := $$(strip $$(SUITE_MODULES))
 $(1).known := $$(strip $$(SUITE_KNOWN))
+$(1).split := $$(strip $$(SUITE_SPLIT))
 endef
 $(foreach suite,$(SUITES),$(eval $(call load_suite,$(suite))))
 
@@ -147,14 +159,22 @@ source_args = $(foreach source,$(1),$(if $(filter %.f,$(source)),-f $(source),$(
 # Options such as +define+ are not files, and nested file lists are followed
 source_files = $(foreach source,$(filter-out -% +%,$(1)),$(source) $(if $(filter %.f,$(source)),$(call source_files,$(shell cat $(source)))))
 
-# A run is SUITE/SIMULATOR/MODULE, with its results in the folder of that name under TEST_DIR
+# A run is SUITE/SIMULATOR/MODULE, with its results in the folder of that name under TEST_DIR. A long module is
+# split into runs side by side: each MODULE.CASE of SUITE_SPLIT runs that case alone (MODULE.CASE+CASE runs
+# both), and MODULE.rest runs the module's other cases, so that a case added later still runs.
+parts_of = $(if $(filter $(2).%,$($(1).split)),$(filter $(2).%,$($(1).split)) $(2).rest,$(2))
 ALL_RUNS := $(foreach suite,$(SUITES),$(foreach module,$($(suite).modules),\
-  $(foreach simulator,$(SIMULATORS),$(suite)/$(simulator)/$(module))))
+  $(foreach part,$(call parts_of,$(suite),$(module)),$(foreach simulator,$(SIMULATORS),$(suite)/$(simulator)/$(part)))))
 
 # The longest runs start first, so that none of them is left running alone at the end of the step
-TEST_FIRST ?= top/test_stress top/test_wire top/test_servo top/test_pdelay_faults top/test_irq top/test_two_step_corners \
-  top/test_regs top/test_corners top/test_link top/test_reset top/test_two_step trk/test_random_0 trk/test_random_3 \
-  trk/test_random_2 trk/test_random_1
+TEST_FIRST ?= top/test_stress top/test_stress_peers top/test_link top/test_wire.line_rate_all_ports \
+  top/test_reset.reset_every_unit top/test_two_step.follow_ups_behind_traffic top/test_egress_pause \
+  top/test_irq.peer_delay_sources top/test_servo.outlier_run top/test_servo.clamp top/test_servo.rest \
+  top/test_pdelay_faults.missing_and_stray_responses top/test_pdelay_faults.phc_step_during_exchanges \
+  top/test_two_step.duplicates_wrap_and_domains top/test_two_step_corners.back_to_back_on_every_port \
+  top/test_two_step.pending_256 top/test_two_step_corners.link_down_around_a_pair top/test_reset.rest \
+  top/test_irq.servo_and_tracker_sources top/test_wire.rest pdelay_pair/test_pdelay_pair trk/test_random_0 \
+  trk/test_random_3 trk/test_random_2 trk/test_random_1
 FIRST_RUNS := $(foreach first,$(TEST_FIRST),$(filter $(subst /,/%/,$(first)),$(ALL_RUNS)))
 RUNS := $(FIRST_RUNS) $(filter-out $(FIRST_RUNS),$(ALL_RUNS))
 

@@ -16,3 +16,16 @@ SUITE_KNOWN    := test_stress_peers.soak_with_peer_delay
 
 # Coverage closure
 SUITE_MODULES  += test_cover_frames
+
+# Long modules run as several parts side by side
+SUITE_SPLIT := test_wire.line_rate_all_ports \
+  test_servo.outlier_run test_servo.clamp \
+  test_pdelay_faults.missing_and_stray_responses test_pdelay_faults.phc_step_during_exchanges \
+  test_irq.peer_delay_sources test_irq.servo_and_tracker_sources \
+  test_two_step_corners.back_to_back_on_every_port test_two_step_corners.link_down_around_a_pair \
+  test_two_step.follow_ups_behind_traffic test_two_step.duplicates_wrap_and_domains test_two_step.pending_256 \
+  test_reset.reset_every_unit \
+  test_regs.reset_values+read_write_fields test_regs.clear_against_increment+register_effects \
+  test_corners.correction_field_positions+last_beat_fill+short_frames_back_to_back+tag_ages+subcycle_offset_limits \
+  test_corners.largest_calibration+residence_sign_boundary+link_delay_on_peer_to_peer_sync+calibration_write_edges \
+  test_corners.domain_table+peer_delay_actions+unknown_domain_follow_up+header_boundaries
