@@ -9,12 +9,18 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
-from draw import read_table  # noqa: E402
 from summary import TIMEOUT_EXIT, judge  # noqa: E402
 
 TREE = ["Makefile", "tools", "syn", "rtl", "dv", "formal"]
 PROVED = "proved equivalent"
 MAX_WAIVED = 2
+
+
+def read_table(table):
+    """Rows of a table as dicts, by the names of its own header line."""
+    lines = table.read_text().splitlines()
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
 
 
 def copy_tree(target):
@@ -42,15 +48,21 @@ def locate(row):
     return min(places, key=lambda place: abs(place - number)) if places else None
 
 
-def split_test(test):
-    """SUITE/MODULE[.TEST] as suite, module and cocotb filter."""
+def split_test(test, case=""):
+    """SUITE/MODULE[.TEST] and the row's filter as suite, module and cocotb filter."""
     suite, _, name = test.partition("/")
-    module, _, case = name.partition(".")
+    module, _, named = name.partition(".")
+    case = case or named
     return suite, module, rf"\.{case}\b" if case else ""
 
 
+def test_of(row):
+    """The row's test with the case of its filter column, as run."""
+    return f"{row['test']}.{row['filter']}" if row.get("filter") else row["test"]
+
+
 def run_test(tree, test, timeout):
-    """Run one test module in a tree; return the judged outcome."""
+    """Run one test module, or the one case its name gives, in a tree; return the judged outcome."""
     suite, module, test_filter = split_test(test)
     command = ["make", "--no-print-directory", "-C", str(tree), "BUILD_DIR=build", f"TEST_TIMEOUT={timeout}",
                f"TEST_FILTER={test_filter}", f"build/test/{suite}/sim/{module}/status"]
@@ -78,7 +90,7 @@ def run_mutant(row, work, timeout):
     path.write_text("".join(lines))
     if not builds(tree, row["test"]):
         return "no-build"
-    tests, problems, exit_code = run_test(tree, row["test"], timeout)
+    tests, problems, exit_code = run_test(tree, test_of(row), timeout)
     if exit_code == TIMEOUT_EXIT:
         return "timeout"
     if any(not passed for _, passed in tests) or any(problem.startswith("simulator exit") for problem in problems):
@@ -111,17 +123,23 @@ def main():
         return 1
     work = args.work.resolve()
 
-    # Every test must pass on the unchanged tree, or a kill means nothing
+    # Every test must pass on the unchanged tree, or a kill means nothing. A row with a filter runs the one case
+    # that kills it, and the baseline runs that same case.
     failed = False
-    tests = sorted({row["test"] for row in rows if row["test"] != "-"})
+    tests = sorted({test_of(row) for row in rows if row["test"] != "-"})
 
     def run_baseline(index_test):
         index, test = index_test
         copy_tree(work / f"base{index}")
         return run_test(work / f"base{index}", test, args.timeout)
 
+    # Baselines and mutants share one pool, so that no job waits for the slowest baseline
     with ThreadPoolExecutor(args.jobs) as pool:
-        baseline = dict(zip(tests, pool.map(run_baseline, enumerate(tests))))
+        baseline_jobs = {test: pool.submit(run_baseline, item) for item, test in zip(enumerate(tests), tests)}
+        mutant_jobs = {row["id"]: pool.submit(run_mutant, row, work, args.timeout)
+                       for row in rows if row["test"] != "-"}
+        baseline = {test: job.result() for test, job in baseline_jobs.items()}
+        mutant_outcomes = {row_id: job.result() for row_id, job in mutant_jobs.items()}
     passing = set()
     for test, (cases, problems, _) in baseline.items():
         if problems or not all(passed for _, passed in cases):
@@ -130,10 +148,7 @@ def main():
         else:
             passing.add(test)
 
-    runnable = [row for row in rows if row["test"] in passing]
-    with ThreadPoolExecutor(args.jobs) as pool:
-        outcomes = dict(zip((row["id"] for row in runnable),
-                            pool.map(lambda row: run_mutant(row, work, args.timeout), runnable)))
+    outcomes = {row["id"]: mutant_outcomes[row["id"]] for row in rows if test_of(row) in passing}
     for row in rows:
         if row["id"] not in outcomes:
             outcomes[row["id"]] = "gone" if locate(row) is None else "no test" if row["test"] == "-" else "baseline"
@@ -148,7 +163,7 @@ def main():
             outcome = "waived"
         counts[outcome] = counts.get(outcome, 0) + 1
         failed |= outcome not in ("killed", "equivalent", "waived", "no-build", "gone")
-        print(f"{row['id']}  {row['unit']:7} {row['kind']:7} {outcome:10} {row['test']:30} {row['file']}:{row['line']}")
+        print(f"{row['id']}  {row['unit']:7} {row['kind']:7} {outcome:10} {test_of(row):50} {row['file']}:{row['line']}")
     print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
     waived = [row["id"] for row in read_table(args.table) if row.get("waiver") and not row["waiver"].startswith(PROVED)]
     if len(waived) > MAX_WAIVED:
