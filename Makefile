@@ -28,11 +28,11 @@ all: lint test elab
 
 include tools/flow.mk
 
-# Every step runs, so one report shows everything that fails. The steps go in three lanes side by side, each
-# step's output in its own log, shown in a fixed order once all are done. The mutant lane gets half the jobs so
-# that the test runs, which have a wall-clock limit, keep most of the machine.
+# Every step runs, so one report shows everything that fails. The steps go in four lanes side by side, each
+# step's output in its own log, shown in a fixed order once all are done. The mutants and the probes get half the
+# jobs each, so that the test runs, which have a wall-clock limit, keep most of the machine.
 CI_STEPS := lint test coverage elab formal mutants probes
-CI_LANES := "test coverage" "lint elab formal" "mutants probes"
+CI_LANES := "test coverage" "lint elab formal" "mutants" "probes"
 CI_DIR := $(BUILD_DIR)/ci
 CI_MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
@@ -55,7 +55,7 @@ ci:
 	  read code seconds cpu < $(CI_DIR)/$$step.status; \
 	  printf '  %-9s %5s s, %6s s CPU, exit %s\n' $$step "$$seconds" "$$cpu" "$$code"; \
 	done; \
-	echo "  all       $$(( $$(date +%s) - start )) s"; \
+	echo "  all       $$(( $$(date +%s) - start )) s, load average $$(cut -d' ' -f1-3 /proc/loadavg)"; \
 	summary=$$(grep -h '^[0-9]* passed, [0-9]* failed$$' $(CI_DIR)/test.log 2>/dev/null | tail -1); \
 	echo "$${summary:-0 passed, 1 failed}"; \
 	exit $$status
