@@ -82,13 +82,13 @@ These work and are tested at the top level on both simulators:
 
 | Command | What it does |
 |---|---|
-| `make ci` | the test command: lint, test, coverage, elab, formal, mutants and probes in three parallel lanes, every step even when one fails |
+| `make ci` | the test command: lint, test, coverage, elab, formal, mutants and probes in four parallel lanes, every step even when one fails, with the wall-clock and CPU time of each |
 | `make lint` | Verilator `-Wall`, slang and the Verible format check on `rtl/gi.f` |
-| `make test` | every cocotb test module of `dv/tests/*` on the simulator and under Verilator (built with coverage), in parallel |
+| `make test` | every cocotb test module of `dv/tests/*` on the simulator and under Verilator (built first, with coverage), in parallel, the long modules in parts (`SUITE_SPLIT` in `suite.mk`) |
 | `make coverage` | merges the Verilator coverage and cover points of the last `make test` and checks them per unit against `dv/coverage/waivers.tsv` |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | proofs at reduced size of the tracker, correction pipeline, ingress queue, hardware clock, egress launch and rewriter with their cover traces, and the equivalence proofs of surviving mutant rows (`formal/mutants`) |
-| `make mutants` | the rows of `dv/mutants/mutants.tsv` of the units listed in `MUTANT_UNITS` |
+| `make mutants` | the rows of `dv/mutants/mutants.tsv` of the units listed in `MUTANT_UNITS`, each against the case of its `filter` column |
 | `make probes` | the planted link-down faults of `dv/mutants/probes.tsv`, each of which the link test must catch |
 | `make synth` | synthesis of the whole design for ASAP7 at 425 MHz with its timing and per-unit area report (not part of `make ci`); `SYNTH_SEED=1` gives the second run |
 
