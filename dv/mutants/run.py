@@ -133,11 +133,16 @@ def main():
         copy_tree(work / f"base{index}")
         return run_test(work / f"base{index}", test, args.timeout)
 
-    # Baselines and mutants share one pool, so that no job waits for the slowest baseline
+    # Baselines and mutants share one pool, so that no job waits for the slowest baseline. Whole modules start
+    # first, because they take far longer than single cases.
+    queue = [("." in test, "baseline", test, (index, test)) for index, test in enumerate(tests)]
+    queue += [("." in test_of(row), "mutant", row["id"], row) for row in rows if row["test"] != "-"]
     with ThreadPoolExecutor(args.jobs) as pool:
-        baseline_jobs = {test: pool.submit(run_baseline, item) for item, test in zip(enumerate(tests), tests)}
-        mutant_jobs = {row["id"]: pool.submit(run_mutant, row, work, args.timeout)
-                       for row in rows if row["test"] != "-"}
+        jobs = {(kind, name): pool.submit(run_baseline, item) if kind == "baseline"
+                else pool.submit(run_mutant, item, work, args.timeout)
+                for _, kind, name, item in sorted(queue, key=lambda entry: entry[0])}
+        baseline_jobs = {name: job for (kind, name), job in jobs.items() if kind == "baseline"}
+        mutant_jobs = {name: job for (kind, name), job in jobs.items() if kind == "mutant"}
         baseline = {test: job.result() for test, job in baseline_jobs.items()}
         mutant_outcomes = {row_id: job.result() for row_id, job in mutant_jobs.items()}
     passing = set()
