@@ -3,7 +3,8 @@
 BUILD_DIR ?= build
 SEED ?= 1
 JOBS ?= $(shell nproc)
-TEST_TIMEOUT ?= 1800
+TEST_TIMEOUT ?= 7200
+TEST_CPU_LIMIT ?= 1800
 TEST_FILTER ?=
 SIMULATORS ?= sim verilator
 PYTHON ?= python3
@@ -253,12 +254,15 @@ $(TEST_DIR)/$(1)/sim.compile: $(call source_files,$($(1).sources)) FORCE
 endef
 $(foreach suite,$(SUITES),$(eval $(call suite_rules,$(suite))))
 
-# The status file holds the exit code, the wall-clock seconds and the CPU seconds of the run
+# The status file holds the exit code, the wall-clock seconds and the CPU seconds of the run. A run is stopped at
+# TEST_CPU_LIMIT CPU seconds, so that a loaded machine does not time it out, and at TEST_TIMEOUT wall-clock seconds
+# in case it hangs without using the CPU.
 $(TEST_DIR)/%/status: FORCE
 	@rm -f $(@D)/results.xml $(@D)/run.log $(@D)/coverage.dat $(@D)/cover.json $(@D)/time
 	@mkdir -p $(@D)
 	@echo "  run       $(call suite_of,$*)/$(call module_of,$*) [$(call simulator_of,$*)]"
-	@$(call cocotb_env,$*) $(CPU_TIME) -f '%e %U %S' -o $(@D)/time timeout --kill-after=30 $(TEST_TIMEOUT) \
+	@ulimit -t $$(( $(TEST_CPU_LIMIT) + 30 )); ulimit -S -t $(TEST_CPU_LIMIT); \
+	$(call cocotb_env,$*) $(CPU_TIME) -f '%e %U %S' -o $(@D)/time timeout --kill-after=30 $(TEST_TIMEOUT) \
 	  $(call run_$(call simulator_of,$*),$(call suite_of,$*),$(abspath $(@D))) \
 	  > $(@D)/run.log 2>&1; code=$$?; echo $$code $$(awk 'END { printf "%d %d", $$1 + 0.5, $$2 + $$3 + 0.5 }' $(@D)/time) > $@
 

@@ -6,6 +6,7 @@ import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 TIMEOUT_EXIT = 124
+CPU_LIMIT_EXIT = 128 + 24
 
 
 def run_status(run_dir):
@@ -59,6 +60,8 @@ def judge(run_dir):
         problems.append("did not run")
     elif exit_code == TIMEOUT_EXIT:
         problems.append("wall-clock timeout")
+    elif exit_code == CPU_LIMIT_EXIT:
+        problems.append("CPU-time limit")
     elif root is None:
         problems.append(f"no readable results.xml (exit {exit_code})")
     elif not tests:

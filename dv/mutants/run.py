@@ -9,7 +9,7 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
-from summary import TIMEOUT_EXIT, judge  # noqa: E402
+from summary import CPU_LIMIT_EXIT, TIMEOUT_EXIT, judge  # noqa: E402
 
 TREE = ["Makefile", "tools", "syn", "rtl", "dv", "formal"]
 PROVED = "proved equivalent"
@@ -64,7 +64,7 @@ def test_of(row):
 def run_test(tree, test, timeout):
     """Run one test module, or the one case its name gives, in a tree; return the judged outcome."""
     suite, module, test_filter = split_test(test)
-    command = ["make", "--no-print-directory", "-C", str(tree), "BUILD_DIR=build", f"TEST_TIMEOUT={timeout}",
+    command = ["make", "--no-print-directory", "-C", str(tree), "BUILD_DIR=build", f"TEST_CPU_LIMIT={timeout}",
                f"TEST_FILTER={test_filter}", f"build/test/{suite}/sim/{module}/status"]
     subprocess.run(command, capture_output=True, text=True)
     return judge(tree / "build" / "test" / suite / "sim" / module)
@@ -91,7 +91,7 @@ def run_mutant(row, work, timeout):
     if not builds(tree, row["test"]):
         return "no-build"
     tests, problems, exit_code = run_test(tree, test_of(row), timeout)
-    if exit_code == TIMEOUT_EXIT:
+    if exit_code in (TIMEOUT_EXIT, CPU_LIMIT_EXIT):
         return "timeout"
     if any(not passed for _, passed in tests) or any(problem.startswith("simulator exit") for problem in problems):
         return "killed"
@@ -105,7 +105,7 @@ def main():
     parser.add_argument("--table", type=Path, default=Path("dv/mutants/mutants.tsv"))
     parser.add_argument("--work", type=Path, default=Path("build/mutants"))
     parser.add_argument("--jobs", type=int, default=8)
-    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds of one run")
+    parser.add_argument("--timeout", type=int, default=1800, help="CPU seconds of one run")
     parser.add_argument("--prune", action="store_true", help="drop rows that do not build or whose line is gone")
     args = parser.parse_args()
 
