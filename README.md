@@ -119,13 +119,26 @@ each step are listed in [tools/README.rst](tools/README.rst).
 | line and branch coverage under Verilator (`make coverage`) | lines / branches: parse 99.3% / 100%, egress 98.6% / 99.3%, patch 94.9% / 97.6%, rtc 100% / 100%, trk 100% / 98.9%, pdly 96.4% / 98.1%, servo 96.6% / 95.3%, phc 97.3% / 100%, regs 97.8% / 98.4%, common 97.2% / 97.8%; whole block 97.9% / 98.1% | 90% of lines and branches in every unit |
 | cover points (`make coverage`) | 282 of 286 bins hit, the 4 others listed with their reasons | every bin hit |
 
-The whole of `.ci/run` (install, then three lanes side by side: lint, elab and formal with the mutant proofs; 284
-test cases in 32 top-level modules and the rtc, tracker, underrun and two-engine suites on both simulators, then
-coverage; the 36 mutant rows and the 8 link probes) took 81 min 20 s on 8 cores, of which `make test` took 74 min.
-It gave 281 passed, 1 failed and 2 known failures. The failure was `top/test_servo` on the simulator at the
-wall-clock limit of 900 s, which is now 1,800 s, and with it the coverage step, which found no cover counts for that
-run; the rewriter's proof stopped at its file list, and M028 reached the same limit. After those fixes the rewriter's
-proof passed and M028 was killed by `top/test_servo`, each run on its own.
+`make ci` prints the wall-clock and the CPU time of every step, and `make test` those of every run and Verilator
+build. The last full `make ci` from an empty build folder ran under `nice` on 8 cores that other work kept at a load
+average of 14 to 50, so each of its processes got a fifth of a core or less, and it had not finished after 95
+minutes. Its CPU figures are the ones to plan with:
+
+| Part | CPU time | Wall-clock time on the loaded machine |
+|---|---|---|
+| Verilator models of the five suites at -O1 (`make test`) | 1,784 s (top level 460 s, underrun 445 s, two engines 713 s, rtc 73 s, tracker 93 s) | 38 to 40 min for the large three |
+| longest test runs that finished (`make test`) | 413 s (`top/test_stress_peers`), 405 s (`top/test_stress`), 311 s (`top/test_wire.line_rate_all_ports`), all on the simulator | up to 29 min |
+| formal proofs with the 8 mutant proofs (`make formal`) | 968 s | 62 min |
+| link probes, 9 whole runs of `top/test_link` (`make probes`) | 1,535 s | 60 min |
+| mutant rows with a filter, baselines run so far (`make mutants`) | 10 to 78 s each | |
+| mutant survivors, each run on its whole module (`make mutants`) | 390 to 511 s each for `top/test_pdelay` and `top/test_servo` | |
+| lint and elab | 25 s | 4 min |
+
+The top-level model built at -Os, Verilator's default, took 908 CPU seconds and ran `top/test_pair` no faster than the
+one at -O1 (48 against 49 CPU seconds), while one at -O0 built in 259 s and ran it in 160 s. In the full run the probe
+step failed, because the baseline run of `top/test_link` reached the wall-clock limit of 1,800 s with 160 CPU seconds
+used, and the whole-module baselines of `top/test_pdelay` and `top/test_servo` failed the same way. Test and mutant
+runs now stop at 1,800 CPU seconds instead, and at two hours of wall-clock time only against a hang.
 
 ## Known issues
 
@@ -139,9 +152,17 @@ proof passed and M028 was killed by `top/test_servo`, each run on its own.
 - The ASAP7 RAM macros have typical-corner timing models only, and there are no simulation models for them, so no
   netlist with macros is simulated or checked for equivalence. Layout, equivalence checks and gate-level simulation
   (`make pnr`) are not built yet.
-- `.ci/run` takes about 81 minutes on 8 cores, where the requirement aims at half an hour. The Verilator builds of the
-  top-level, two-engine and underrun suites, each with coverage, took 21, 32 and 15 minutes, because they share the
-  job slots with the simulator runs and the mutant lane, and the longest simulator runs take 13 to 15 minutes each.
+- `.ci/run` has not yet been timed on a free machine with the test runs in parts, so it is not shown to meet the
+  half hour. The last full run shared 8 cores with other work at a load average of 14 to 50 and did not finish in 95
+  minutes. The largest known parts of its CPU time are the Verilator models (30 CPU-minutes), the probes (26, each a
+  whole `top/test_link`), the formal proofs (16) and the mutant survivors, which run their whole modules (about 45 for
+  `top/test_pdelay` and `top/test_servo` with their baselines). The four lanes start about 30 processes on 8 cores,
+  so a long test run gets about half a core even on a free machine.
+- The underrun suite keeps a Verilator model of its own, built with `GI_ALLOW_UNDERRUN`, which costs 7.5 CPU-minutes.
+  A plusarg with `$assertoff` on the underrun assertions cannot replace the define, because Verilator 5.052 ignores
+  the scope of `$assertoff` and switches off every assertion.
+- `top/test_corners` runs in four parts, so the cover table that its last case logs shows only the cases of its own
+  part. Every part still writes its cover points for `make coverage`.
 - Synthesis keeps every module apart for the per-unit figures, while it still optimises across module borders. This
   moved the totals by under 1% against a flat run, and single worst paths by as much as a change of seed does.
 - The soak with peer delay (`top/test_stress_peers.soak_with_peer_delay`) fails: after its link flaps and resets the
