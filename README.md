@@ -121,7 +121,7 @@ each step are listed in [tools/README.rst](tools/README.rst).
 
 `make ci` prints the wall-clock and the CPU time of every step, and `make test` those of every run and Verilator
 build. The last full `make ci` from an empty build folder ran under `nice` on 8 cores that other work kept at a load
-average of 14 to 50, so each of its processes got a fifth of a core or less, and it had not finished after 95
+average of 9 to 50, so each of its processes got a fifth of a core or less, and it had not finished after 90
 minutes. Its CPU figures are the ones to plan with:
 
 | Part | CPU time | Wall-clock time on the loaded machine |
@@ -130,15 +130,20 @@ minutes. Its CPU figures are the ones to plan with:
 | longest test runs that finished (`make test`) | 413 s (`top/test_stress_peers`), 405 s (`top/test_stress`), 311 s (`top/test_wire.line_rate_all_ports`), all on the simulator | up to 29 min |
 | formal proofs with the 8 mutant proofs (`make formal`) | 968 s | 62 min |
 | link probes, 9 whole runs of `top/test_link` (`make probes`) | 1,535 s | 60 min |
-| mutant rows with a filter, baselines run so far (`make mutants`) | 10 to 78 s each | |
+| all 36 mutant rows with their baselines (`make mutants`) | 4,634 s, of which each row with a filter took 10 to 80 s | 87 min |
 | mutant survivors, each run on its whole module (`make mutants`) | 390 to 511 s each for `top/test_pdelay` and `top/test_servo` | |
 | lint and elab | 25 s | 4 min |
 
 The top-level model built at -Os, Verilator's default, took 908 CPU seconds and ran `top/test_pair` no faster than the
 one at -O1 (48 against 49 CPU seconds), while one at -O0 built in 259 s and ran it in 160 s. In the full run the probe
 step failed, because the baseline run of `top/test_link` reached the wall-clock limit of 1,800 s with 160 CPU seconds
-used, and the whole-module baselines of `top/test_pdelay` and `top/test_servo` failed the same way. Test and mutant
-runs now stop at 1,800 CPU seconds instead, and at two hours of wall-clock time only against a hang.
+used, and the whole-module baselines of `top/test_pdelay` and `top/test_servo` failed the same way. So the mutant step
+gave 27 rows killed, each by the case of its filter, 4 proved equivalent and 1 waived, but left M026, M027, M029 and
+M040 unjudged. Test and mutant runs now stop at 1,800 CPU seconds instead, and at two hours of wall-clock time only
+against a hang. Of the test runs, 93 of 134 had finished after 90 minutes, with 178 cases passed, 2 known failures
+and 4 failed. The 4 were both parts of `top/test_wire` on both simulators, whose dissector check found no tshark,
+because the run was started with `make ci` on a machine without the package step of `.ci/run`. The formal step
+passed.
 
 ## Known issues
 
@@ -153,7 +158,7 @@ runs now stop at 1,800 CPU seconds instead, and at two hours of wall-clock time 
   netlist with macros is simulated or checked for equivalence. Layout, equivalence checks and gate-level simulation
   (`make pnr`) are not built yet.
 - `.ci/run` has not yet been timed on a free machine with the test runs in parts, so it is not shown to meet the
-  half hour. The last full run shared 8 cores with other work at a load average of 14 to 50 and did not finish in 95
+  half hour. The last full run shared 8 cores with other work at a load average of 9 to 50 and did not finish in 90
   minutes. The largest known parts of its CPU time are the Verilator models (30 CPU-minutes), the probes (26, each a
   whole `top/test_link`), the formal proofs (16) and the mutant survivors, which run their whole modules (about 45 for
   `top/test_pdelay` and `top/test_servo` with their baselines). The four lanes start about 30 processes on 8 cores,
