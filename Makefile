@@ -3,13 +3,15 @@
 BUILD_DIR ?= build
 SEED ?= 1
 JOBS ?= $(shell nproc)
-TEST_TIMEOUT ?= 1800
+TEST_TIMEOUT ?= 7200
+TEST_CPU_LIMIT ?= 1800
 TEST_FILTER ?=
 SIMULATORS ?= sim verilator
 PYTHON ?= python3
 VERILATOR ?= verilator
 SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
+CPU_TIME ?= /usr/bin/time
 
 # Units whose mutants run in CI
 MUTANT_UNITS ?= parse egress patch phc rtc regs common trk pdly servo
@@ -19,8 +21,8 @@ FORMAT_FILES := $(shell find rtl dv/tb dv/gate -name '*.sv' -o -name '*.svh' 2>/
 SUITES ?= $(sort $(patsubst dv/tests/%/suite.mk,%,$(wildcard dv/tests/*/suite.mk)))
 TEST_DIR := $(BUILD_DIR)/test
 
-.PHONY: all ci ci-step lint lint-verilator lint-slang lint-format lint-filelist elab synth gates pnr test test-runs \
-  coverage mutants probes clean FORCE
+.PHONY: all ci ci-step lint lint-verilator lint-slang lint-format lint-filelist elab synth gates pnr test test-models \
+  test-runs coverage mutants probes clean FORCE
 .DELETE_ON_ERROR:
 
 all: lint test elab
@@ -29,11 +31,11 @@ include tools/flow.mk
 include tools/gates.mk
 include tools/pnr.mk
 
-# Every step runs, so one report shows everything that fails. The steps go in three lanes side by side, each
-# step's output in its own log, shown in a fixed order once all are done. The mutant lane gets half the jobs so
-# that the test runs, which have a wall-clock limit, keep most of the machine.
+# Every step runs, so one report shows everything that fails. The steps go in four lanes side by side, each
+# step's output in its own log, shown in a fixed order once all are done. The mutants and the probes get half the
+# jobs each, so that the test runs, which have a wall-clock limit, keep most of the machine.
 CI_STEPS := lint test coverage elab formal mutants probes
-CI_LANES := "test coverage" "lint elab formal" "mutants probes"
+CI_LANES := "test coverage" "lint elab formal" "mutants" "probes"
 CI_DIR := $(BUILD_DIR)/ci
 CI_MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
 
@@ -53,21 +55,22 @@ ci:
 	done; \
 	echo "== time"; \
 	for step in $(CI_STEPS); do \
-	  read code seconds < $(CI_DIR)/$$step.status; \
-	  printf '  %-9s %5s s, exit %s\n' $$step "$$seconds" "$$code"; \
+	  read code seconds cpu < $(CI_DIR)/$$step.status; \
+	  printf '  %-9s %5s s, %6s s CPU, exit %s\n' $$step "$$seconds" "$$cpu" "$$code"; \
 	done; \
-	echo "  all       $$(( $$(date +%s) - start )) s"; \
+	echo "  all       $$(( $$(date +%s) - start )) s, load average $$(cut -d' ' -f1-3 /proc/loadavg)"; \
 	summary=$$(grep -h '^[0-9]* passed, [0-9]* failed$$' $(CI_DIR)/test.log 2>/dev/null | tail -1); \
 	echo "$${summary:-0 passed, 1 failed}"; \
 	exit $$status
 
 ci-step:
 	@echo "  start     $(STEP)"
-	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory $(STEP) $(if $(filter mutants probes,$(STEP)),JOBS=$(CI_MUTANT_JOBS)) \
+	@$(CPU_TIME) -f '%e %U %S' -o $(CI_DIR)/$(STEP).time \
+	  $(MAKE) --no-print-directory $(STEP) $(if $(filter mutants probes,$(STEP)),JOBS=$(CI_MUTANT_JOBS)) \
 	  > $(CI_DIR)/$(STEP).log 2>&1; \
 	code=$$?; \
-	echo $$code $$(( $$(date +%s) - start )) > $(CI_DIR)/$(STEP).status; \
+	echo $$code $$(awk 'END { printf "%d %d", $$1 + 0.5, $$2 + $$3 + 0.5 }' $(CI_DIR)/$(STEP).time) \
+	  > $(CI_DIR)/$(STEP).status; \
 	echo "  done      $(STEP) (exit $$code)"
 
 # Lint
@@ -130,17 +133,23 @@ pnr:
 	@$(pnr_run)
 
 # Formal proofs of the units at reduced size, reachability of their cover points, and the
-# equivalence proofs of surviving mutants. The unit proofs run side by side, each on one core,
+# equivalence proofs of surviving mutants. All of them run side by side, each proof on one core,
 # and any that fails or stays undecided fails the target.
 
 .PHONY: formal
 
 FORMAL_PROOFS := gi_trk gi_rtc gi_parse_queue gi_phc gi_egress gi_patch
+FORMAL_MUTANTS := $(shell awk -F'\t' '$$9 ~ /^proved equivalent/ { print $$1 }' dv/mutants/mutants.tsv)
 
 formal:
-	@mkdir -p $(BUILD_DIR)/formal
-	@rm -f $(BUILD_DIR)/formal/*.result
-	@for proof in $(FORMAL_PROOFS); do \
+	@mkdir -p $(BUILD_DIR)/formal/mutants
+	@rm -f $(BUILD_DIR)/formal/*.result $(BUILD_DIR)/formal/mutants/*.result
+	@for row in $(FORMAL_MUTANTS); do \
+	  ( $(PYTHON) formal/mutants/prove.py --ids $$row --work $(abspath $(BUILD_DIR))/formal/mutants \
+	      > $(BUILD_DIR)/formal/mutants/$$row.log 2>&1; \
+	    echo $$? > $(BUILD_DIR)/formal/mutants/$$row.result ) & \
+	done; \
+	for proof in $(FORMAL_PROOFS); do \
 	  ( start=$$(date +%s); \
 	    (cd formal && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD_DIR))/formal/$$proof $$proof.sby) \
 	      > $(BUILD_DIR)/formal/$$proof.log 2>&1; \
@@ -154,7 +163,11 @@ formal:
 	  echo "formal $$proof: $$([ $$result -eq 0 ] && echo passed || echo FAILED) in $$seconds s"; \
 	  [ $$result -eq 0 ] || status=1; \
 	done; \
-	$(PYTHON) formal/mutants/prove.py --work $(abspath $(BUILD_DIR))/formal/mutants || status=1; \
+	for row in $(FORMAL_MUTANTS); do \
+	  cat $(BUILD_DIR)/formal/mutants/$$row.log; \
+	  read result < $(BUILD_DIR)/formal/mutants/$$row.result || result=1; \
+	  [ $$result -eq 0 ] || status=1; \
+	done; \
 	exit $$status
 
 # Test suites, each module a run of its own on every simulator
@@ -164,11 +177,13 @@ SUITE_TOPLEVEL :=
 SUITE_SOURCES :=
 SUITE_MODULES :=
 SUITE_KNOWN :=
+SUITE_SPLIT :=
 include dv/tests/$(1)/suite.mk
 $(1).top := $$(strip $$(SUITE_TOPLEVEL))
 $(1).sources := $$(strip $$(SUITE_SOURCES))
 $(1).modules := $$(strip $$(SUITE_MODULES))
 $(1).known := $$(strip $$(SUITE_KNOWN))
+$(1).split := $$(strip $$(SUITE_SPLIT))
 endef
 $(foreach suite,$(SUITES),$(eval $(call load_suite,$(suite))))
 
@@ -176,14 +191,22 @@ source_args = $(foreach source,$(1),$(if $(filter %.f,$(source)),-f $(source),$(
 # Options such as +define+ are not files, and nested file lists are followed
 source_files = $(foreach source,$(filter-out -% +%,$(1)),$(source) $(if $(filter %.f,$(source)),$(call source_files,$(shell cat $(source)))))
 
-# A run is SUITE/SIMULATOR/MODULE, with its results in the folder of that name under TEST_DIR
+# A run is SUITE/SIMULATOR/MODULE, with its results in the folder of that name under TEST_DIR. A long module is
+# split into runs side by side: each MODULE.CASE of SUITE_SPLIT runs that case alone (MODULE.CASE+CASE runs
+# both), and MODULE.rest runs the module's other cases, so that a case added later still runs.
+parts_of = $(if $(filter $(2).%,$($(1).split)),$(filter $(2).%,$($(1).split)) $(2).rest,$(2))
 ALL_RUNS := $(foreach suite,$(SUITES),$(foreach module,$($(suite).modules),\
-  $(foreach simulator,$(SIMULATORS),$(suite)/$(simulator)/$(module))))
+  $(foreach part,$(call parts_of,$(suite),$(module)),$(foreach simulator,$(SIMULATORS),$(suite)/$(simulator)/$(part)))))
 
 # The longest runs start first, so that none of them is left running alone at the end of the step
-TEST_FIRST ?= top/test_stress top/test_wire top/test_servo top/test_pdelay_faults top/test_irq top/test_two_step_corners \
-  top/test_regs top/test_corners top/test_link top/test_reset top/test_two_step trk/test_random_0 trk/test_random_3 \
-  trk/test_random_2 trk/test_random_1
+TEST_FIRST ?= top/test_stress top/test_stress_peers top/test_link top/test_wire.line_rate_all_ports \
+  top/test_reset.reset_every_unit top/test_two_step.follow_ups_behind_traffic top/test_egress_pause \
+  top/test_irq.peer_delay_sources top/test_servo.outlier_run top/test_servo.clamp top/test_servo.rest \
+  top/test_pdelay_faults.missing_and_stray_responses top/test_pdelay_faults.phc_step_during_exchanges \
+  top/test_two_step.duplicates_wrap_and_domains top/test_two_step_corners.back_to_back_on_every_port \
+  top/test_two_step.pending_256 top/test_two_step_corners.link_down_around_a_pair top/test_reset.rest \
+  top/test_irq.servo_and_tracker_sources top/test_wire.rest pdelay_pair/test_pdelay_pair trk/test_random_0 \
+  trk/test_random_3 trk/test_random_2 trk/test_random_1
 FIRST_RUNS := $(foreach first,$(TEST_FIRST),$(filter $(subst /,/%/,$(first)),$(ALL_RUNS)))
 RUNS := $(FIRST_RUNS) $(filter-out $(FIRST_RUNS),$(ALL_RUNS))
 
@@ -195,6 +218,16 @@ tab := $(shell printf '\t')
 suite_of = $(word 1,$(subst /, ,$(1)))
 simulator_of = $(word 2,$(subst /, ,$(1)))
 module_of = $(word 3,$(subst /, ,$(1)))
+cocotb_module_of = $(word 1,$(subst ., ,$(call module_of,$(1))))
+case_of = $(word 2,$(subst ., ,$(call module_of,$(1))))
+split_cases = $(subst +, ,$(patsubst $(call cocotb_module_of,$(1)).%,%,$(filter $(call cocotb_module_of,$(1)).%,\
+  $($(call suite_of,$(1)).split))))
+empty :=
+space := $(empty) $(empty)
+# A given TEST_FILTER takes the place of the filter of a part
+part_filter = $(if $(TEST_FILTER),$(TEST_FILTER),$(if $(call case_of,$(1)),^$(call cocotb_module_of,$(1))\.$(if \
+  $(filter rest,$(call case_of,$(1))),(?!($(subst $(space),|,$(call split_cases,$(1))))$$),($(subst +,|,$(call \
+  case_of,$(1))))$$)))
 run_row = $(subst /,$(tab),$(1))$(tab)$(TEST_DIR)/$(1)$(tab)$($(call suite_of,$(1)).known)
 
 COCOTB_LIB_DIR = $(eval COCOTB_LIB_DIR := $(shell $(PYTHON) -m cocotb_tools.config --lib-dir))$(COCOTB_LIB_DIR)
@@ -204,13 +237,13 @@ GPI_USERS = $(eval GPI_USERS := $(shell $(PYTHON) -m cocotb_tools.config --libpy
 PYGPI_PYTHON_BIN = $(eval PYGPI_PYTHON_BIN := $(shell $(PYTHON) -m cocotb_tools.config --python-bin))$(PYGPI_PYTHON_BIN)
 
 # $(call cocotb_env,SUITE/SIMULATOR/MODULE[,RESULTS_DIR])
-cocotb_env = COCOTB_TEST_MODULES=$(call module_of,$(1)) \
+cocotb_env = COCOTB_TEST_MODULES=$(call cocotb_module_of,$(1)) \
   COCOTB_TOPLEVEL=$($(call suite_of,$(1)).top) \
   TOPLEVEL_LANG=verilog \
   COCOTB_RESULTS_FILE=$(abspath $(or $(2),$(TEST_DIR)/$(1))/results.xml) \
   COCOTB_RANDOM_SEED=$(SEED) \
   COCOTB_ANSI_OUTPUT=0 \
-  $(if $(TEST_FILTER),COCOTB_TEST_FILTER='$(TEST_FILTER)') \
+  $(if $(call part_filter,$(1)),COCOTB_TEST_FILTER='$(call part_filter,$(1))') \
   PYGPI_PYTHON_BIN=$(PYGPI_PYTHON_BIN) \
   GPI_USERS='$(GPI_USERS)' \
   PYTHONPATH=$(CURDIR)/dv/tests/$(call suite_of,$(1)):$(CURDIR)/dv/model:$(CURDIR)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
@@ -219,7 +252,11 @@ cocotb_env = COCOTB_TEST_MODULES=$(call module_of,$(1)) \
 # It carries line and branch coverage, so the coverage target only merges what the runs wrote
 VERILATOR_TEST_FLAGS := -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
   --assert --timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --coverage-line
+  --coverage-line --output-split 20000 --output-split-cfuncs 5000
+
+# The runs spend their time in the Python testbench, so a model built at -O1 runs as fast as one at -Os, the
+# default, and builds in half the CPU time
+VERILATOR_MAKE_FLAGS ?= OPT_FAST=-O1
 
 run_sim = $(call sim_cocotb,$($(1).sources),$($(1).top))
 run_verilator = $(TEST_DIR)/$(1)/verilator.obj/Vtop +verilator+rand+reset+2 +verilator+seed+$(SEED) \
@@ -227,18 +264,19 @@ run_verilator = $(TEST_DIR)/$(1)/verilator.obj/Vtop +verilator+rand+reset+2 +ver
 
 define suite_rules
 $(TEST_DIR)/$(1)/verilator.obj/Vtop: $(call source_files,$($(1).sources)) dv/tests/$(1)/suite.mk
-	@rm -f $$@
+	@rm -f $$@ $$(@D)/../verilator.build.time
 	@mkdir -p $$(@D)
 	@echo "  build     $(1) [verilator]"
-	@start=$$$$(date +%s); { $(VERILATOR) $(VERILATOR_TEST_FLAGS) -Mdir $$(@D) --top-module $($(1).top) \
+	@{ $(CPU_TIME) -f '%e %U %S' -a -o $$(@D)/../verilator.build.time \
+	    $(VERILATOR) $(VERILATOR_TEST_FLAGS) -Mdir $$(@D) --top-module $($(1).top) \
 	    -LDFLAGS "-Wl,-rpath,$$(COCOTB_LIB_DIR) -L$$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	    $(call source_args,$($(1).sources)) $$(COCOTB_SHARE)/lib/verilator/verilator.cpp && \
-	  $$(MAKE) -C $$(@D) -f Vtop.mk; } > $$(@D)/../verilator.build.log 2>&1 || \
-	  echo "  FAILED    $(1) [verilator] build, see $$(@D)/../verilator.build.log"; \
-	  echo $$$$(( $$$$(date +%s) - start )) > $$(@D)/../verilator.build.seconds
+	  $(CPU_TIME) -f '%e %U %S' -a -o $$(@D)/../verilator.build.time \
+	    $$(MAKE) -C $$(@D) -f Vtop.mk $(VERILATOR_MAKE_FLAGS); } > $$(@D)/../verilator.build.log 2>&1 || \
+	  echo "  FAILED    $(1) [verilator] build, see $$(@D)/../verilator.build.log"
 
-$(addsuffix /status,$(foreach module,$($(1).modules),$(TEST_DIR)/$(1)/verilator/$(module))): \
-  $(TEST_DIR)/$(1)/verilator.obj/Vtop
+$(addsuffix /status,$(addprefix $(TEST_DIR)/$(1)/verilator/,$(sort $($(1).modules) \
+  $(foreach module,$($(1).modules),$(call parts_of,$(1),$(module)))))): $(TEST_DIR)/$(1)/verilator.obj/Vtop
 
 $(TEST_DIR)/$(1)/sim.compile: $(call source_files,$($(1).sources)) FORCE
 	@mkdir -p $$(@D)
@@ -247,18 +285,28 @@ $(TEST_DIR)/$(1)/sim.compile: $(call source_files,$($(1).sources)) FORCE
 endef
 $(foreach suite,$(SUITES),$(eval $(call suite_rules,$(suite))))
 
+# The status file holds the exit code, the wall-clock seconds and the CPU seconds of the run. A run is stopped at
+# TEST_CPU_LIMIT CPU seconds, so that a loaded machine does not time it out, and at TEST_TIMEOUT wall-clock seconds
+# in case it hangs without using the CPU.
 $(TEST_DIR)/%/status: FORCE
-	@rm -f $(@D)/results.xml $(@D)/run.log $(@D)/coverage.dat $(@D)/cover.json
+	@rm -f $(@D)/results.xml $(@D)/run.log $(@D)/coverage.dat $(@D)/cover.json $(@D)/time
 	@mkdir -p $(@D)
 	@echo "  run       $(call suite_of,$*)/$(call module_of,$*) [$(call simulator_of,$*)]"
-	@start=$$(date +%s); $(call cocotb_env,$*) timeout --kill-after=30 $(TEST_TIMEOUT) \
+	@ulimit -t $$(( $(TEST_CPU_LIMIT) + 30 )); ulimit -S -t $(TEST_CPU_LIMIT); \
+	$(call cocotb_env,$*) $(CPU_TIME) -f '%e %U %S' -o $(@D)/time timeout --kill-after=30 $(TEST_TIMEOUT) \
 	  $(call run_$(call simulator_of,$*),$(call suite_of,$*),$(abspath $(@D))) \
-	  > $(@D)/run.log 2>&1; echo $$? $$(( $$(date +%s) - start )) > $@
+	  > $(@D)/run.log 2>&1; code=$$?; echo $$code $$(awk 'END { printf "%d %d", $$1 + 0.5, $$2 + $$3 + 0.5 }' $(@D)/time) > $@
+
+# The Verilator models are built first with every job, so that their compiles do not wait behind long runs
+MODELS := $(if $(filter verilator,$(SIMULATORS)),$(foreach suite,$(SUITES),$(TEST_DIR)/$(suite)/verilator.obj/Vtop))
 
 test:
 	$(file >$(shell mkdir -p $(TEST_DIR))$(TEST_DIR)/runs.tsv,$(foreach run,$(RUNS),$(call run_row,$(run))$(newline)))
+	@$(MAKE) --no-print-directory -k -j$(JOBS) test-models || true
 	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs || true
 	@$(PYTHON) dv/summary.py $(TEST_DIR)/runs.tsv
+
+test-models: $(MODELS)
 
 test-runs: $(patsubst %,$(TEST_DIR)/%/status,$(RUNS))
 

@@ -9,12 +9,18 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
-from draw import read_table  # noqa: E402
-from summary import TIMEOUT_EXIT, judge  # noqa: E402
+from summary import CPU_LIMIT_EXIT, TIMEOUT_EXIT, judge  # noqa: E402
 
 TREE = ["Makefile", "tools", "syn", "rtl", "dv", "formal"]
 PROVED = "proved equivalent"
 MAX_WAIVED = 2
+
+
+def read_table(table):
+    """Rows of a table as dicts, by the names of its own header line."""
+    lines = table.read_text().splitlines()
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
 
 
 def copy_tree(target):
@@ -42,17 +48,23 @@ def locate(row):
     return min(places, key=lambda place: abs(place - number)) if places else None
 
 
-def split_test(test):
-    """SUITE/MODULE[.TEST] as suite, module and cocotb filter."""
+def split_test(test, case=""):
+    """SUITE/MODULE[.TEST] and the row's filter as suite, module and cocotb filter."""
     suite, _, name = test.partition("/")
-    module, _, case = name.partition(".")
+    module, _, named = name.partition(".")
+    case = case or named
     return suite, module, rf"\.{case}\b" if case else ""
 
 
+def test_of(row):
+    """The row's test with the case of its filter column, as run."""
+    return f"{row['test']}.{row['filter']}" if row.get("filter") else row["test"]
+
+
 def run_test(tree, test, timeout):
-    """Run one test module in a tree; return the judged outcome."""
+    """Run one test module, or the one case its name gives, in a tree; return the judged outcome."""
     suite, module, test_filter = split_test(test)
-    command = ["make", "--no-print-directory", "-C", str(tree), "BUILD_DIR=build", f"TEST_TIMEOUT={timeout}",
+    command = ["make", "--no-print-directory", "-C", str(tree), "BUILD_DIR=build", f"TEST_CPU_LIMIT={timeout}",
                f"TEST_FILTER={test_filter}", f"build/test/{suite}/sim/{module}/status"]
     subprocess.run(command, capture_output=True, text=True)
     return judge(tree / "build" / "test" / suite / "sim" / module)
@@ -78,8 +90,8 @@ def run_mutant(row, work, timeout):
     path.write_text("".join(lines))
     if not builds(tree, row["test"]):
         return "no-build"
-    tests, problems, exit_code = run_test(tree, row["test"], timeout)
-    if exit_code == TIMEOUT_EXIT:
+    tests, problems, exit_code = run_test(tree, test_of(row), timeout)
+    if exit_code in (TIMEOUT_EXIT, CPU_LIMIT_EXIT):
         return "timeout"
     if any(not passed for _, passed in tests) or any(problem.startswith("simulator exit") for problem in problems):
         return "killed"
@@ -93,7 +105,7 @@ def main():
     parser.add_argument("--table", type=Path, default=Path("dv/mutants/mutants.tsv"))
     parser.add_argument("--work", type=Path, default=Path("build/mutants"))
     parser.add_argument("--jobs", type=int, default=8)
-    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock seconds of one run")
+    parser.add_argument("--timeout", type=int, default=1800, help="CPU seconds of one run")
     parser.add_argument("--prune", action="store_true", help="drop rows that do not build or whose line is gone")
     args = parser.parse_args()
 
@@ -111,17 +123,28 @@ def main():
         return 1
     work = args.work.resolve()
 
-    # Every test must pass on the unchanged tree, or a kill means nothing
+    # Every test must pass on the unchanged tree, or a kill means nothing. A row with a filter runs the one case
+    # that kills it, and the baseline runs that same case.
     failed = False
-    tests = sorted({row["test"] for row in rows if row["test"] != "-"})
+    tests = sorted({test_of(row) for row in rows if row["test"] != "-"})
 
     def run_baseline(index_test):
         index, test = index_test
         copy_tree(work / f"base{index}")
         return run_test(work / f"base{index}", test, args.timeout)
 
+    # Baselines and mutants share one pool, so that no job waits for the slowest baseline. Whole modules start
+    # first, because they take far longer than single cases.
+    queue = [("." in test, "baseline", test, (index, test)) for index, test in enumerate(tests)]
+    queue += [("." in test_of(row), "mutant", row["id"], row) for row in rows if row["test"] != "-"]
     with ThreadPoolExecutor(args.jobs) as pool:
-        baseline = dict(zip(tests, pool.map(run_baseline, enumerate(tests))))
+        jobs = {(kind, name): pool.submit(run_baseline, item) if kind == "baseline"
+                else pool.submit(run_mutant, item, work, args.timeout)
+                for _, kind, name, item in sorted(queue, key=lambda entry: entry[0])}
+        baseline_jobs = {name: job for (kind, name), job in jobs.items() if kind == "baseline"}
+        mutant_jobs = {name: job for (kind, name), job in jobs.items() if kind == "mutant"}
+        baseline = {test: job.result() for test, job in baseline_jobs.items()}
+        mutant_outcomes = {row_id: job.result() for row_id, job in mutant_jobs.items()}
     passing = set()
     for test, (cases, problems, _) in baseline.items():
         if problems or not all(passed for _, passed in cases):
@@ -130,10 +153,7 @@ def main():
         else:
             passing.add(test)
 
-    runnable = [row for row in rows if row["test"] in passing]
-    with ThreadPoolExecutor(args.jobs) as pool:
-        outcomes = dict(zip((row["id"] for row in runnable),
-                            pool.map(lambda row: run_mutant(row, work, args.timeout), runnable)))
+    outcomes = {row["id"]: mutant_outcomes[row["id"]] for row in rows if test_of(row) in passing}
     for row in rows:
         if row["id"] not in outcomes:
             outcomes[row["id"]] = "gone" if locate(row) is None else "no test" if row["test"] == "-" else "baseline"
@@ -148,7 +168,7 @@ def main():
             outcome = "waived"
         counts[outcome] = counts.get(outcome, 0) + 1
         failed |= outcome not in ("killed", "equivalent", "waived", "no-build", "gone")
-        print(f"{row['id']}  {row['unit']:7} {row['kind']:7} {outcome:10} {row['test']:30} {row['file']}:{row['line']}")
+        print(f"{row['id']}  {row['unit']:7} {row['kind']:7} {outcome:10} {test_of(row):50} {row['file']}:{row['line']}")
     print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
     waived = [row["id"] for row in read_table(args.table) if row.get("waiver") and not row["waiver"].startswith(PROVED)]
     if len(waived) > MAX_WAIVED:
