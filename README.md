@@ -114,7 +114,7 @@ each step are listed in [tools/README.rst](tools/README.rst).
 | peer delay on every port (`make test`, `top/test_pdelay`) | after 16 exchanges meanLinkDelay within 0.067 ns and neighborRateRatio within 0.024 ppm, links of 20 to 500 ns, neighbours within 100 ppm | 0.5 ns and 0.2 ppm |
 | two engines back to back (`make test`, `pdelay_pair/test_pdelay_pair`) | meanLinkDelay within 0.010 ns, neighborRateRatio within 0.026 ppm | 0.2 ppm after 16 exchanges |
 | start of frame after back-to-back short frames (`make test`, `top/test_linerate`) | every start meets the wire rule, mean 0.70 cycles after the earliest allowed | no start before the wire is free |
-| synthesis at 425 MHz, slow corner, two seeds (`make synth`, `make synth SYNTH_SEED=1`) | worst setup slack by netlist timing +18.8 ps (seed 0, a look-ahead FIFO of the egress launch) and +69.5 ps (seed 1, gi_parse); layout estimate +6.9 and +0.2 ps; 764,896 cells, 188,702 registers, 124,217 um2, 12 RAM macros; 0 input-to-output paths; per unit in `syn/README.rst` | no negative slack in either seed, no input-to-output path |
+| synthesis at 425 MHz, slow corner, two seeds (`make synth`, `make synth SYNTH_SEED=1`) | worst setup slack by netlist timing +73.7 ps (seed 0, an ingress FIFO of gi_parse) and +77.8 ps (seed 1, the ingress stamp of gi_parse); layout estimate +6.0 and +13.4 ps; 764,418 cells, 188,713 registers, 124,125 um2, 12 RAM macros; 0 input-to-output paths; per unit in `syn/README.rst` | no negative slack in either seed, no input-to-output path |
 | gate-level simulation of the seed-0 netlist (`make gates`) | `top/test_short_pair` passed: 22 control outputs known in every cycle from cycle -2 through 63 after a start from X, 12 PTP frames of one port pair (one-step and two-step) equal to the model; 815 cycles in 1,305 s on a loaded machine (793 s on a quiet one), about 12 GB; macro models 11 of 11 directed checks | the netlist passes one top-level test and, started from X, leaves reset with every control output known |
 | layout per unit, ASAP7 at 425 MHz (`make pnr`) | 8 units (port 0 of `gi_parse` and of `gi_egress` with `gi_patch`, the others whole, `gi_trk` with its 12 RAM macros) routed with 0 DRC violations and 0 unrouted nets; worst setup slack at the slow corner +31.1 ps (`gi_egress_port`), worst hold slack at the fast corner +3.2 ps (`gi_pdly`); every routed netlist proved equal to its RTL; 40 minutes; per unit in `syn/pnr/README.rst` | every net routed, no DRC violation, no negative setup slack at the slow corner or hold slack at the fast corner, every routed netlist equivalent |
 | use case 5, all 8 ports at line rate (`make test`, `top/test_wire.line_rate_all_ports`) | 19,200 event frames received 20 wire bytes apart, 0 stamps dropped, every record and egress frame equal to the model; every transmit start with frames waiting in the first slot the wire rule allows | no stamp dropped |
@@ -156,10 +156,9 @@ passed.
 ## Known issues
 
 - Timing at 425 MHz is met in both synthesis runs (`make synth` and `make synth SYNTH_SEED=1`, slow corner, netlist
-  timing), at +18.8 and +69.5 ps, but not everywhere with the 100 ps by which worst paths move between seeds. The
-  correction pipeline, tracker, register block, servo and peer-delay engine keep at least 110 ps in both runs. A
-  look-ahead FIFO stage of the egress launch (+18.8 ps in seed 0, in the common modules) and the ingress stamp
-  (gi_parse, +69.5 ps in seed 1) keep less, and the layout estimate ends at +6.9 and +0.2 ps.
+  timing), at +73.7 and +77.8 ps, but not everywhere with the 100 ps by which worst paths move between seeds. The
+  ingress stamp and the ingress FIFOs of gi_parse, the register counters (+94.5 ps in seed 0) and the correction
+  pipeline's request register (+83.3 ps in seed 1) keep less, and the layout estimate ends at +6.0 and +13.4 ps.
 - The gate-level run (`make gates`) covers one short test of about 800 cycles, because the netlist simulates at
   about one cycle a second. Of the twelve macro models only `fakeram_256x64` and `fakeregfile_128x64` are placed in
   the netlist, and the register file's X for a read of the word written at the same edge is checked only by the
