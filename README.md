@@ -123,35 +123,32 @@ each step are listed in [tools/README.rst](tools/README.rst).
 | link flaps around a frame's first slot (`make test`, `top/test_link_flap`) | one-step Sync, two-step Sync, Follow_Up copy, one-step and two-step Pdelay_Resp, each granted 1 to 4 cycles before (the Follow_Up copy up to 20) and 1 and 2 cycles after a flap of 1 and of 2 cycles: every frame granted up to cycle k + 1 of the fall sent whole in the held slot, every frame granted in k + 2 discarded and counted, a two-step Pdelay_Resp discarded with no follow-up, on both simulators | the link-down rule of the specification |
 | peer-delay timeouts (`make test`, `top/test_pdelay_timeouts`) | a two-step neighbour withholding 3 of 7 follow-ups, and one sending them about 1,500 cycles late, with a timeout of 1,000 cycles: `pdly_timeouts`, its status bit and `irq` first set 1,004 cycles after the request's grant, no measurement and no `pdly_exchanges` from a broken exchange, each late follow-up discarded, on both simulators | a timeout for each broken exchange and no measurement from it |
 | link-down probes (`make probes`) | 8 planted faults moving the discard one cycle or one frame early or late, 8 caught by `top/test_link` | every probe caught |
-| mutants (`make mutants`, `make formal`) | 36 rows: 27 killed, 8 proved equivalent, 1 waived | every row killed or proved equivalent, at most two waived |
-| line and branch coverage under Verilator (`make coverage`) | lines / branches: parse 99.3% / 100%, egress 98.6% / 99.3%, patch 94.9% / 97.6%, rtc 100% / 100%, trk 100% / 98.9%, pdly 96.4% / 98.1%, servo 96.6% / 95.3%, phc 97.3% / 100%, regs 97.8% / 98.4%, common 97.2% / 97.8%; whole block 97.9% / 98.1% | 90% of lines and branches in every unit |
-| cover points (`make coverage`) | 282 of 286 bins hit, the 4 others listed with their reasons | every bin hit |
+| mutants (`make mutants`, `make formal`) | 36 rows: 27 killed (each by the one case of its filter), 8 proved equivalent, 1 waived | every row killed or proved equivalent, at most two waived |
+| line and branch coverage under Verilator (`make coverage`) | lines / branches: parse 99.3% / 100%, egress 98.6% / 99.3%, patch 94.9% / 97.6%, rtc 100% / 100%, trk 100% / 98.9%, pdly 96.4% / 98.1%, servo 96.7% / 95.5%, phc 97.3% / 100%, regs 97.8% / 98.4%, common 97.2% / 97.8%; whole block 97.9% / 98.2% | 90% of lines and branches in every unit |
+| cover points (`make coverage`) | 284 of 286 bins hit on both simulators, the 2 others (low saturation) unreachable and listed with their reason | every bin hit |
 
 `make ci` prints the wall-clock and the CPU time of every step, and `make test` those of every run and Verilator
-build. The last full `make ci` from an empty build folder ran under `nice` on 8 cores that other work kept at a load
-average of 9 to 50, so each of its processes got a fifth of a core or less, and it had not finished after 90
-minutes. Its CPU figures are the ones to plan with:
+build. The last `.ci/run`, on a clean clone with an empty HOME on 8 cores, passed in 61 min 12 s (3,672 s): 306 test
+cases passed, 0 failed and none known, coverage at target, every proof passed, the 36 mutant rows and the 8 probes
+judged. A layout run at low priority shared the machine in its first 45 minutes (load average 10 to 17 then, 7.5 over
+the run). Its steps, which run in four lanes side by side:
 
-| Part | CPU time | Wall-clock time on the loaded machine |
+| Step | Wall-clock time | CPU time |
 |---|---|---|
-| Verilator models of the five suites at -O1 (`make test`) | 1,784 s (top level 460 s, underrun 445 s, two engines 713 s, rtc 73 s, tracker 93 s) | 38 to 40 min for the large three |
-| longest test runs that finished (`make test`) | 413 s (`top/test_stress_peers`), 405 s (`top/test_stress`), 311 s (`top/test_wire.line_rate_all_ports`), all on the simulator | up to 29 min |
-| formal proofs with the 8 mutant proofs (`make formal`) | 968 s | 62 min |
-| link probes, 9 whole runs of `top/test_link` (`make probes`) | 1,535 s | 60 min |
-| all 36 mutant rows with their baselines (`make mutants`) | 4,634 s, of which each row with a filter took 10 to 80 s | 87 min |
-| mutant survivors, each run on its whole module (`make mutants`) | 390 to 511 s each for `top/test_pdelay` and `top/test_servo` | |
-| lint and elab | 25 s | 4 min |
+| lint | 60 s | 27 s |
+| test (5 Verilator models, then 142 runs on the two simulators) | 3,652 s | 17,446 s |
+| coverage | 5 s | 5 s |
+| elab | 5 s | 3 s |
+| formal (6 unit proofs and 8 mutant proofs) | 1,228 s | 937 s |
+| mutants (36 rows with their baselines) | 2,777 s | 5,559 s |
+| probes (8 rows, each a whole `top/test_link`) | 2,277 s | 2,145 s |
 
-The top-level model built at -Os, Verilator's default, took 908 CPU seconds and ran `top/test_pair` no faster than the
-one at -O1 (48 against 49 CPU seconds), while one at -O0 built in 259 s and ran it in 160 s. In the full run the probe
-step failed, because the baseline run of `top/test_link` reached the wall-clock limit of 1,800 s with 160 CPU seconds
-used, and the whole-module baselines of `top/test_pdelay` and `top/test_servo` failed the same way. So the mutant step
-gave 27 rows killed, each by the case of its filter, 4 proved equivalent and 1 waived, but left M026, M027, M029 and
-M040 unjudged. Test and mutant runs now stop at 1,800 CPU seconds instead, and at two hours of wall-clock time only
-against a hang. Of the test runs, 93 of 134 had finished after 90 minutes, with 178 cases passed, 2 known failures
-and 4 failed. The 4 were both parts of `top/test_wire` on both simulators, whose dissector check found no tshark,
-because the run was started with `make ci` on a machine without the package step of `.ci/run`. The formal step
-passed.
+The Verilator models at -O1 took 1,780 CPU seconds (two engines 728 s, top level 451 s, underrun 434 s, tracker 86 s,
+rtc 81 s). The test runs took 8,782 CPU seconds on the simulator and 6,875 under Verilator; the longest were
+`pdelay_pair/test_pdelay_pair` (543 s under Verilator, 409 s on the simulator), `top/test_stress_peers` (480 s) and
+`top/test_stress` (427 s). The top-level model built at -Os, Verilator's default, took 908 CPU seconds and ran
+`top/test_pair` no faster than the one at -O1 (48 against 49 CPU seconds), while one at -O0 built in 259 s and ran it
+in 160 s. Test and mutant runs stop at 1,800 CPU seconds, and at two hours of wall-clock time only against a hang.
 
 ## Known issues
 
@@ -178,12 +175,12 @@ passed.
   copies differ only in their port number and were not laid out.
 - Each unit was laid out once, with one placement seed. The smallest margins (setup at the slow corner in
   `gi_egress_port`, hold at the fast corner in `gi_pdly`) have not been checked over other seeds.
-- `.ci/run` has not yet been timed on a free machine with the test runs in parts, so it is not shown to meet the
-  half hour. The last full run shared 8 cores with other work at a load average of 9 to 50 and did not finish in 90
-  minutes. The largest known parts of its CPU time are the Verilator models (30 CPU-minutes), the probes (26, each a
-  whole `top/test_link`), the formal proofs (16) and the mutant survivors, which run their whole modules (about 45 for
-  `top/test_pdelay` and `top/test_servo` with their baselines). The four lanes start about 30 processes on 8 cores,
-  so a long test run gets about half a core even on a free machine.
+- `.ci/run` takes 61 minutes on 8 cores (3,672 s in the last run, with a low-priority layout run beside it for its
+  first 45 minutes), where the requirement aims at half an hour. Its steps use about 435 CPU-minutes, so 8 cores need
+  at least 54 minutes for them however they are scheduled. The test runs take 290 CPU-minutes (146 on the simulator,
+  115 under Verilator, 30 for the Verilator models), the mutants 93 (of which the whole-module runs of the 9 survivors
+  and their baselines take most), the probes 36 (each a whole `top/test_link`) and the proofs 16. The four lanes
+  start about 30 processes on 8 cores.
 - The underrun suite keeps a Verilator model of its own, built with `GI_ALLOW_UNDERRUN`, which costs 7.5 CPU-minutes.
   A plusarg with `$assertoff` on the underrun assertions cannot replace the define, because Verilator 5.052 ignores
   the scope of `$assertoff` and switches off every assertion.
@@ -229,10 +226,7 @@ passed.
   commercial simulator in `rtc/test_reset`, on port 7 after each reset. The proof shows the bound holds, and the
   committed form with `$past` passes on both simulators. The cause was not found.
 - Two cover bins cannot be hit, because only a non-negative residence and link delay are added to a correctionField
-  (`rtc/saturated_low`, `egress/saturated_low`). Both are listed with their reasons in `dv/coverage/waivers.tsv`. The
-  cover-point figure above is from the last `make coverage`. Since then `top/test_pdelay_timeouts` hits
-  `pdelay/timeout_no_follow_up` and `pdelay/timeout_late_follow_up`, which left the list, and `make coverage` has not
-  been run again.
+  (`rtc/saturated_low`, `egress/saturated_low`). Both are listed with their reasons in `dv/coverage/waivers.tsv`.
 - The testbench wrappers hold assertions off until the first clock edge in reset. Under a random start state the
   engine's synchronized reset starts low and never falls, so the flops behind it keep random values until that edge,
   where an assertion would sample them.
