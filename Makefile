@@ -250,7 +250,9 @@ cocotb_env = COCOTB_TEST_MODULES=$(call cocotb_module_of,$(1)) \
 
 # The Verilator model of a suite is built once and run by every module
 # It carries line and branch coverage, so the coverage target only merges what the runs wrote
-VERILATOR_TEST_FLAGS := -cc --exe --vpi --public-flat-rw --prefix Vtop -o Vtop \
+# Only the top level's signals are public, because the testbenches touch nothing below it. With every signal
+# public, the model evaluated all combinational logic again in each of its calls and ran three times slower.
+VERILATOR_TEST_FLAGS := -cc --exe --vpi --public-depth 1 --prefix Vtop -o Vtop \
   --assert --timescale 1ns/1ps --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   --coverage-line --output-split 20000 --output-split-cfuncs 5000
 
