@@ -21,7 +21,7 @@ FORMAT_FILES := $(shell find rtl dv/tb dv/gate -name '*.sv' -o -name '*.svh' 2>/
 SUITES ?= $(sort $(patsubst dv/tests/%/suite.mk,%,$(wildcard dv/tests/*/suite.mk)))
 TEST_DIR := $(BUILD_DIR)/test
 
-.PHONY: all ci ci-step lint lint-verilator lint-slang lint-format lint-filelist elab synth gates pnr test test-models \
+.PHONY: all ci lint lint-verilator lint-slang lint-format lint-filelist elab synth gates pnr test test-models \
   test-runs coverage mutants probes clean FORCE
 .DELETE_ON_ERROR:
 
@@ -31,21 +31,24 @@ include tools/flow.mk
 include tools/gates.mk
 include tools/pnr.mk
 
-# Every step runs, so one report shows everything that fails. The steps go in four lanes side by side, each
-# step's output in its own log, shown in a fixed order once all are done. The mutants and the probes get half the
-# jobs each, so that the test runs, which have a wall-clock limit, keep most of the machine.
+# Every step runs, so one report shows everything that fails. All steps share one pool of JOBS job slots, so that
+# the machine is never oversubscribed and a long run is not slowed down by more jobs than cores. The test step
+# asks for its slots first, the proofs and the mutants fill the rest. Each step's output goes to its own log, shown
+# in a fixed order once all are done.
 CI_STEPS := lint test coverage elab formal mutants probes
-CI_LANES := "test coverage" "lint elab formal" "mutants" "probes"
+CI_POOL_ORDER := test formal mutants probes lint elab coverage
 CI_DIR := $(BUILD_DIR)/ci
-CI_MUTANT_JOBS ?= $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+# Threads of the mutant and probe runners that wait for a slot at once
+CI_MUTANT_JOBS ?= 3
+CI_PROBE_JOBS ?= 2
+
+# Under the pool, sub-makes take their slots from it instead of starting a pool of their own
+POOL_JOBS = $(if $(CI_POOL),,-j$(JOBS))
 
 ci:
 	@rm -rf $(CI_DIR) && mkdir -p $(CI_DIR)
 	@start=$$(date +%s); \
-	for lane in $(CI_LANES); do \
-	  ( for step in $$lane; do $(MAKE) --no-print-directory ci-step STEP=$$step; done ) & \
-	done; \
-	wait; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) CI_POOL=1 $(addprefix $(CI_DIR)/,$(addsuffix .status,$(CI_POOL_ORDER))); \
 	status=0; \
 	for step in $(CI_STEPS); do \
 	  echo "== $$step"; \
@@ -63,15 +66,17 @@ ci:
 	echo "$${summary:-0 passed, 1 failed}"; \
 	exit $$status
 
-ci-step:
-	@echo "  start     $(STEP)"
-	@$(CPU_TIME) -f '%e %U %S' -o $(CI_DIR)/$(STEP).time \
-	  $(MAKE) --no-print-directory $(STEP) $(if $(filter mutants probes,$(STEP)),JOBS=$(CI_MUTANT_JOBS)) \
-	  > $(CI_DIR)/$(STEP).log 2>&1; \
+$(CI_DIR)/coverage.status: $(CI_DIR)/test.status
+
+# The status file holds the step's exit code, wall-clock seconds and CPU seconds
+$(CI_DIR)/%.status:
+	@echo "  start     $*"
+	+@$(CPU_TIME) -f '%e %U %S' -o $(CI_DIR)/$*.time \
+	  $(MAKE) --no-print-directory $* $(if $(filter mutants,$*),JOBS=$(CI_MUTANT_JOBS))$(if \
+	  $(filter probes,$*),JOBS=$(CI_PROBE_JOBS)) > $(CI_DIR)/$*.log 2>&1; \
 	code=$$?; \
-	echo $$code $$(awk 'END { printf "%d %d", $$1 + 0.5, $$2 + $$3 + 0.5 }' $(CI_DIR)/$(STEP).time) \
-	  > $(CI_DIR)/$(STEP).status; \
-	echo "  done      $(STEP) (exit $$code)"
+	echo $$code $$(awk 'END { printf "%d %d", $$1 + 0.5, $$2 + $$3 + 0.5 }' $(CI_DIR)/$*.time) > $@; \
+	echo "  done      $* (exit $$code)"
 
 # Lint
 
@@ -133,42 +138,48 @@ pnr:
 	@$(pnr_run)
 
 # Formal proofs of the units at reduced size, reachability of their cover points, and the
-# equivalence proofs of surviving mutants. All of them run side by side, each proof on one core,
-# and any that fails or stays undecided fails the target.
+# equivalence proofs of surviving mutants. Each proof is a job on one core, the longest first, and any
+# that fails or stays undecided fails the target.
 
-.PHONY: formal
+.PHONY: formal formal-proofs
 
-FORMAL_PROOFS := gi_trk gi_rtc gi_parse_queue gi_phc gi_egress gi_patch
+FORMAL_PROOFS := gi_phc gi_parse_queue gi_rtc gi_egress gi_trk gi_patch
 FORMAL_MUTANTS := $(shell awk -F'\t' '$$9 ~ /^proved equivalent/ { print $$1 }' dv/mutants/mutants.tsv)
+# The equivalence of M026 takes longer than any other proof
+FORMAL_FIRST := $(filter M026,$(FORMAL_MUTANTS))
+FORMAL_RESULTS := $(patsubst %,$(BUILD_DIR)/formal/mutants/%.result,$(FORMAL_FIRST)) \
+  $(patsubst %,$(BUILD_DIR)/formal/%.result,$(FORMAL_PROOFS)) \
+  $(patsubst %,$(BUILD_DIR)/formal/mutants/%.result,$(filter-out $(FORMAL_FIRST),$(FORMAL_MUTANTS)))
 
 formal:
 	@mkdir -p $(BUILD_DIR)/formal/mutants
 	@rm -f $(BUILD_DIR)/formal/*.result $(BUILD_DIR)/formal/mutants/*.result
-	@for row in $(FORMAL_MUTANTS); do \
-	  ( $(PYTHON) formal/mutants/prove.py --ids $$row --work $(abspath $(BUILD_DIR))/formal/mutants \
-	      > $(BUILD_DIR)/formal/mutants/$$row.log 2>&1; \
-	    echo $$? > $(BUILD_DIR)/formal/mutants/$$row.result ) & \
-	done; \
+	@$(MAKE) --no-print-directory -k $(POOL_JOBS) formal-proofs || true
+	@status=0; \
 	for proof in $(FORMAL_PROOFS); do \
-	  ( start=$$(date +%s); \
-	    (cd formal && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD_DIR))/formal/$$proof $$proof.sby) \
-	      > $(BUILD_DIR)/formal/$$proof.log 2>&1; \
-	    echo "$$? $$(( $$(date +%s) - start ))" > $(BUILD_DIR)/formal/$$proof.result ) & \
-	done; \
-	wait; \
-	status=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  read result seconds < $(BUILD_DIR)/formal/$$proof.result; \
+	  read result seconds < $(BUILD_DIR)/formal/$$proof.result || result=1; \
 	  grep -E '\] DONE|failed assertion|unreached cover' $(BUILD_DIR)/formal/$$proof.log | sed 's/^SBY [0-9:]* //'; \
-	  echo "formal $$proof: $$([ $$result -eq 0 ] && echo passed || echo FAILED) in $$seconds s"; \
-	  [ $$result -eq 0 ] || status=1; \
+	  echo "formal $$proof: $$([ "$$result" = 0 ] && echo passed || echo FAILED) in $$seconds s"; \
+	  [ "$$result" = 0 ] || status=1; \
 	done; \
 	for row in $(FORMAL_MUTANTS); do \
 	  cat $(BUILD_DIR)/formal/mutants/$$row.log; \
 	  read result < $(BUILD_DIR)/formal/mutants/$$row.result || result=1; \
-	  [ $$result -eq 0 ] || status=1; \
+	  [ "$$result" = 0 ] || status=1; \
 	done; \
 	exit $$status
+
+formal-proofs: $(FORMAL_RESULTS)
+
+$(BUILD_DIR)/formal/%.result: FORCE
+	@start=$$(date +%s); \
+	(cd formal && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD_DIR))/formal/$* $*.sby) > $(BUILD_DIR)/formal/$*.log 2>&1; \
+	echo "$$? $$(( $$(date +%s) - start ))" > $@
+
+$(BUILD_DIR)/formal/mutants/%.result: FORCE
+	@$(PYTHON) formal/mutants/prove.py --ids $* --work $(abspath $(BUILD_DIR))/formal/mutants \
+	  > $(BUILD_DIR)/formal/mutants/$*.log 2>&1; \
+	echo $$? > $@
 
 # Test suites, each module a run of its own on every simulator
 
@@ -304,8 +315,8 @@ MODELS := $(if $(filter verilator,$(SIMULATORS)),$(foreach suite,$(SUITES),$(TES
 
 test:
 	$(file >$(shell mkdir -p $(TEST_DIR))$(TEST_DIR)/runs.tsv,$(foreach run,$(RUNS),$(call run_row,$(run))$(newline)))
-	@$(MAKE) --no-print-directory -k -j$(JOBS) test-models || true
-	@$(MAKE) --no-print-directory -k -j$(JOBS) test-runs || true
+	@$(MAKE) --no-print-directory -k $(POOL_JOBS) test-models || true
+	@$(MAKE) --no-print-directory -k $(POOL_JOBS) test-runs || true
 	@$(PYTHON) dv/summary.py $(TEST_DIR)/runs.tsv
 
 test-models: $(MODELS)
