@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Run the mutants of the table against their tests on the simulator, each on a copy of the tree."""
+"""Judge mutant rows by their equivalence proofs or by their tests on the simulator, each on a copy of the tree."""
 
 import argparse
+import importlib.util
 import shutil
 import subprocess
 import sys
@@ -13,6 +14,7 @@ from summary import CPU_LIMIT_EXIT, TIMEOUT_EXIT, judge  # noqa: E402
 
 TREE = ["Makefile", "tools", "syn", "rtl", "dv", "formal"]
 PROVED = "proved equivalent"
+PROOF_SCRIPT = Path("formal/mutants/prove.py")
 MAX_WAIVED = 2
 
 
@@ -21,6 +23,18 @@ def read_table(table):
     lines = table.read_text().splitlines()
     header = lines[0].split("\t")
     return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def proof_ids():
+    """Rows that the proof script of make formal proves."""
+    spec = importlib.util.spec_from_file_location("prove", PROOF_SCRIPT)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return set(module.PROOFS)
+
+
+def is_proved(row):
+    return row.get("waiver", "").startswith(PROVED)
 
 
 def copy_tree(target):
@@ -123,10 +137,17 @@ def main():
         return 1
     work = args.work.resolve()
 
+    # A row proved equivalent is judged by its proof, which make formal runs and fails on, and is not simulated
+    proofs = proof_ids() if any(is_proved(row) for row in rows) else set()
+    simulated = [row for row in rows if not is_proved(row) and row["test"] != "-"]
+    proved = [row for row in rows if is_proved(row)]
+    print(f"{len(simulated)} rows simulated, {len(proved)} judged from their proofs in {PROOF_SCRIPT} "
+          f"(make formal) without simulation")
+
     # Every test must pass on the unchanged tree, or a kill means nothing. A row with a filter runs the one case
     # that kills it, and the baseline runs that same case.
     failed = False
-    tests = sorted({test_of(row) for row in rows if row["test"] != "-"})
+    tests = sorted({test_of(row) for row in simulated})
 
     def run_baseline(index_test):
         index, test = index_test
@@ -136,7 +157,7 @@ def main():
     # Baselines and mutants share one pool, so that no job waits for the slowest baseline. Whole modules start
     # first, because they take far longer than single cases.
     queue = [("." in test, "baseline", test, (index, test)) for index, test in enumerate(tests)]
-    queue += [("." in test_of(row), "mutant", row["id"], row) for row in rows if row["test"] != "-"]
+    queue += [("." in test_of(row), "mutant", row["id"], row) for row in simulated]
     with ThreadPoolExecutor(args.jobs) as pool:
         jobs = {(kind, name): pool.submit(run_baseline, item) if kind == "baseline"
                 else pool.submit(run_mutant, item, work, args.timeout)
@@ -153,23 +174,26 @@ def main():
         else:
             passing.add(test)
 
-    outcomes = {row["id"]: mutant_outcomes[row["id"]] for row in rows if test_of(row) in passing}
+    outcomes = {row["id"]: mutant_outcomes[row["id"]] for row in simulated if test_of(row) in passing}
+    for row in proved:
+        outcomes[row["id"]] = "gone" if locate(row) is None else "proved" if row["id"] in proofs else "no proof"
     for row in rows:
         if row["id"] not in outcomes:
             outcomes[row["id"]] = "gone" if locate(row) is None else "no test" if row["test"] == "-" else "baseline"
 
-    # A survivor with a proof is equivalent, one with any other reason is waived
+    # A simulated survivor with a reason is waived
     counts = {}
     for row in rows:
         outcome = outcomes[row["id"]]
-        if outcome == "survived" and row.get("waiver", "").startswith(PROVED):
-            outcome = "equivalent"
-        elif outcome == "survived" and row.get("waiver"):
+        if outcome == "survived" and row.get("waiver"):
             outcome = "waived"
         counts[outcome] = counts.get(outcome, 0) + 1
-        failed |= outcome not in ("killed", "equivalent", "waived", "no-build", "gone")
-        print(f"{row['id']}  {row['unit']:7} {row['kind']:7} {outcome:10} {test_of(row):50} {row['file']}:{row['line']}")
+        failed |= outcome not in ("killed", "proved", "waived", "no-build", "gone")
+        judged_by = f"proof, {PROOF_SCRIPT}" if is_proved(row) else test_of(row)
+        print(f"{row['id']}  {row['unit']:7} {row['kind']:7} {outcome:10} {judged_by:50} {row['file']}:{row['line']}")
     print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
+    if counts.get("proved"):
+        print(f"the {counts['proved']} proved rows were not simulated, make formal runs their proofs")
     waived = [row["id"] for row in read_table(args.table) if row.get("waiver") and not row["waiver"].startswith(PROVED)]
     if len(waived) > MAX_WAIVED:
         print(f"{len(waived)} rows waived, more than {MAX_WAIVED}: {' '.join(waived)}")
