@@ -333,12 +333,12 @@ coverage:
 # Mutants of the ready units, each on a copy of the tree
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(JOBS) --work $(BUILD_DIR)/mutants
+	+$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(JOBS) --work $(BUILD_DIR)/mutants
 
 # Hand-picked link-down faults that the link test must catch
 
 probes:
-	$(PYTHON) dv/mutants/run.py --table dv/mutants/probes.tsv --units egress --jobs $(JOBS) --work $(BUILD_DIR)/probes
+	+$(PYTHON) dv/mutants/run.py --table dv/mutants/probes.tsv --units egress --jobs $(JOBS) --work $(BUILD_DIR)/probes
 
 # The soak with peer delay on further seeds, each on both simulators and each in a build folder of its own that
 # shares the Verilator model of the top-level suite (not part of make ci). The test's own seed takes the same

@@ -3,9 +3,11 @@
 
 import argparse
 import importlib.util
+import os
 import shutil
 import subprocess
 import sys
+import threading
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
@@ -35,6 +37,30 @@ def proof_ids():
 
 def is_proved(row):
     return row.get("waiver", "").startswith(PROVED)
+
+
+class Slots:
+    """Job slots of the make that started the runner, when it runs a pool, so that the runs count against it."""
+
+    def __init__(self):
+        self.fifo = None
+        for word in os.environ.get("MAKEFLAGS", "").split():
+            if word.startswith("--jobserver-auth=fifo:"):
+                self.fifo = os.open(word.partition("fifo:")[2], os.O_RDWR)
+        # The runner's own slot serves one run without a token
+        self.own = threading.Lock()
+
+    def acquire(self):
+        if self.fifo is None or self.own.acquire(blocking=False):
+            return None
+        return os.read(self.fifo, 1)
+
+    def release(self, token):
+        if token is None:
+            if self.fifo is not None:
+                self.own.release()
+        else:
+            os.write(self.fifo, token)
 
 
 def copy_tree(target):
@@ -158,9 +184,18 @@ def main():
     # first, because they take far longer than single cases.
     queue = [("." in test, "baseline", test, (index, test)) for index, test in enumerate(tests)]
     queue += [("." in test_of(row), "mutant", row["id"], row) for row in simulated]
+    slots = Slots()
+
+    def in_slot(function, *arguments):
+        token = slots.acquire()
+        try:
+            return function(*arguments)
+        finally:
+            slots.release(token)
+
     with ThreadPoolExecutor(args.jobs) as pool:
-        jobs = {(kind, name): pool.submit(run_baseline, item) if kind == "baseline"
-                else pool.submit(run_mutant, item, work, args.timeout)
+        jobs = {(kind, name): pool.submit(in_slot, run_baseline, item) if kind == "baseline"
+                else pool.submit(in_slot, run_mutant, item, work, args.timeout)
                 for _, kind, name, item in sorted(queue, key=lambda entry: entry[0])}
         baseline_jobs = {name: job for (kind, name), job in jobs.items() if kind == "baseline"}
         mutant_jobs = {name: job for (kind, name), job in jobs.items() if kind == "mutant"}
