@@ -85,9 +85,12 @@ class Request:
     outcome: Outcome | None = None
     entry: object = None
     group: object = None
+    packed: int | None = None
 
     def word(self):
-        return (self.op << KEY_BITS) | pack(KEY_FIELDS, vars(self.key))
+        if self.packed is None:
+            self.packed = (self.op << KEY_BITS) | pack(KEY_FIELDS, vars(self.key))
+        return self.packed
 
     def describe(self):
         return f"{'alloc' if self.op == ALLOC else 'lookup'} on port {self.port} ({self.key})"
@@ -158,6 +161,8 @@ class TrkBench:
         self.last_wait = [0] * NUM_PORTS
         self.last_operation = {}
         self.last_handshake = {}
+        self.aging_due = None
+        self.signals = {}
 
     # Setup
 
@@ -187,7 +192,7 @@ class TrkBench:
         await Timer(1, "ps")
         dut.rst_n.value = 0
         await Timer(CLOCK_NS / 2, "ns")
-        Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
+        Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start(start_high=False)
         for _ in range(reset_cycles):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -368,6 +373,7 @@ class TrkBench:
         assert not self.model.live, "the age limit is changed only on an empty table"
         self.age_limit = limit
         self.model.age_limit = limit
+        self.aging_due = None
         self.dut.cfg.value = limit
 
     def _uncertain_request(self, request, cycle):
@@ -387,11 +393,16 @@ class TrkBench:
         return False
 
     def _read(self, name):
-        value = getattr(self.dut, name).value
-        if not value.is_resolvable:
-            self.fault(f"cycle {self.cycle}: {name} is {value}")
+        # The simulator handle gives the bits as text, which skips a LogicArray for every read of every cycle
+        handle = self.signals.get(name)
+        if handle is None:
+            handle = self.signals[name] = getattr(self.dut, name)._handle
+        text = handle.get_signal_val_binstr()
+        try:
+            return int(text, 2)
+        except ValueError:
+            self.fault(f"cycle {self.cycle}: {name} is {text}")
             return None
-        return int(value)
 
     def _sample(self, process=True):
         cycle = self.cycle
@@ -416,9 +427,13 @@ class TrkBench:
         self._counters()
 
     def _age(self, cycle):
+        # The table is searched only from the first cycle in which an aging window of a live entry can close
+        if not self.age_limit or (self.aging_due is not None and cycle < self.aging_due):
+            return
         for entry in self.model.age(cycle):
             self.figures["entries aged"] += 1
             self.last_event = cycle
+        self.aging_due = min((self.model.aging_window(entry)[1] for entry in self.model.entries()), default=None)
 
     def _operations(self, cycle):
         for port in range(NUM_PORTS):
@@ -451,6 +466,9 @@ class TrkBench:
             self.last_wait[port] = cycle - request.presented
             if request.op == ALLOC:
                 request.outcome, request.entry = self.model.alloc(request.key, cycle)
+                if request.outcome == Outcome.ALLOC and self.age_limit:
+                    closes = self.model.aging_window(request.entry)[1]
+                    self.aging_due = closes if self.aging_due is None else min(self.aging_due, closes)
             else:
                 request.outcome, request.entry = self.model.lookup(request.key, cycle)
             self.waiting[port].append(request)
@@ -593,14 +611,16 @@ class TrkBench:
         live = self._read("live_count")
         if raw is None or live is None:
             return
-        for name, value in unpack(CNT_FIELDS, raw).items():
-            self.design_counts[name] += value
+        if raw:
+            for name, value in unpack(CNT_FIELDS, raw).items():
+                self.design_counts[name] += value
         self.live_seen = live
-        if self.age_limit:
+        aged = self.design_counts["trk_aged"]
+        if self.age_limit and not self.early_aging and aged > self.model.counts["trk_aged"]:
             possible = self.model.counts["trk_aged"] + len(self.model.uncertain(self.cycle))
-            if self.design_counts["trk_aged"] > possible and not self.early_aging:
+            if aged > possible:
                 self.early_aging = True
-                self.fault(f"cycle {self.cycle}: {self.design_counts['trk_aged']} entries aged, at most {possible} may have")
+                self.fault(f"cycle {self.cycle}: {aged} entries aged, at most {possible} may have")
         if live > self.model.capacity:
             self.fault(f"cycle {self.cycle}: live_count {live} above {self.model.capacity}")
 
@@ -626,6 +646,7 @@ class TrkBench:
     def _reset_model(self):
         self.totals.update(self.model.counts)
         self.model = Tracker(age_limit=self.age_limit)
+        self.aging_due = None
         self.handles.clear()
         lost = sum(map(len, self.waiting)) + sum(len(due) for due in self.reads_due.values())
         self.figures["answers lost to reset"] += lost
