@@ -111,6 +111,7 @@ class RtcBench:
         self.dirty = True
         self.valid = 0
         self.granted = []
+        self.signals = {}
 
         self.cases = 0
         self.mismatches = 0
@@ -139,7 +140,7 @@ class RtcBench:
         await Timer(1, "ps")
         dut.rst_n.value = 0
         await Timer(CLOCK_NS / 2, "ns")
-        Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False)
+        Clock(dut.clk, CLOCK_NS, unit="ns", impl="gpi").start(start_high=False)
         for _ in range(reset_cycles):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
@@ -238,18 +239,22 @@ class RtcBench:
             cover.hit("rtc/all_ports")
         self.dirty = False
 
-    def _read(self, signal, name):
-        value = signal.value
-        if not value.is_resolvable:
-            self._fault(f"{name} is {value} in cycle {self.cycle}")
+    def _read(self, name):
+        # The simulator handle gives the bits as text, which skips a LogicArray for every read of every cycle
+        handle = self.signals.get(name)
+        if handle is None:
+            handle = self.signals[name] = getattr(self.dut, name)._handle
+        text = handle.get_signal_val_binstr()
+        try:
+            return int(text, 2)
+        except ValueError:
+            self._fault(f"{name} is {text} in cycle {self.cycle}")
             return None
-        return int(value)
 
     def _sample(self):
-        dut = self.dut
         self.granted = []
-        grant = self._read(dut.req_grant, "req_grant")
-        rsp_valid = self._read(dut.rsp_valid, "rsp_valid")
+        grant = self._read("req_grant")
+        rsp_valid = self._read("rsp_valid")
         if grant is None or rsp_valid is None:
             return
 
@@ -295,7 +300,7 @@ class RtcBench:
                 f"no response in cycle {self.cycle} for the grant to port {port} in cycle {self.cycle - LATENCY}"
             )
             return
-        raw = self._read(dut.rsp, "rsp")
+        raw = self._read("rsp")
         if raw is None:
             return
         self._check(port, request, unpack(RSP_FIELDS, raw))
