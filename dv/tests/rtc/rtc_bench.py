@@ -59,6 +59,7 @@ class Request:
     rr: int
     link_delay: int
     tag: object = None
+    packed: int | None = None
 
     def __post_init__(self):
         self.in_stamp %= 1 << 64
@@ -76,7 +77,9 @@ class Request:
 
     def word(self):
         """Request as a gi_rtc_req_t word."""
-        return pack(REQ_FIELDS, self.__dict__)
+        if self.packed is None:
+            self.packed = pack(REQ_FIELDS, self.__dict__)
+        return self.packed
 
     def describe(self):
         """Stimulus in one line for a failure report."""
