@@ -7,6 +7,7 @@ from math import floor
 from pathlib import Path
 
 import cocotb
+from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Timer, gather, with_timeout
 from cocotb.utils import get_sim_time
 
@@ -34,7 +35,10 @@ class Prefixed:
         object.__setattr__(self, "_prefix", prefix)
 
     def __getattr__(self, name):
-        return getattr(self._dut, self._prefix + name)
+        # The handle is kept on the instance, so the next lookup of the name does not come here
+        handle = getattr(self._dut, self._prefix + name)
+        object.__setattr__(self, name, handle)
+        return handle
 
     def __setattr__(self, name, value):
         setattr(self._dut, self._prefix + name, value)
@@ -62,14 +66,28 @@ class PairClock:
 
     async def run(self):
         self.start = round(get_sim_time("ps"))
+        signal = self.signal
+        # An even whole period in ps gives the same edges from the simulator interface's clock, at no cost in Python
+        if self.period.denominator == 1 and self.period.numerator % 2 == 0:
+            Clock(signal, self.period.numerator, "ps", impl="gpi").start(start_high=False)
+            return
+        numerator = self.period.numerator
+        denominator = self.period.denominator
+        halves = {}
         k = 0
+        edge = 0
         while True:
-            self.signal.value = 0
-            length = self.edge(k + 1) - self.edge(k)
-            await Timer(length // 2, "ps")
-            self.signal.value = 1
-            await Timer(length - length // 2, "ps")
+            signal.value = 0
             k += 1
+            following = k * numerator // denominator
+            length = following - edge
+            edge = following
+            if length not in halves:
+                halves[length] = (Timer(length // 2, "ps"), Timer(length - length // 2, "ps"))
+            low, high = halves[length]
+            await low
+            signal.value = 1
+            await high
 
 
 class LinkScoreboard(Scoreboard):
