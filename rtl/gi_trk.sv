@@ -522,8 +522,10 @@ module gi_trk
   port_mask_t [Entries-1:0] shadow_hit;
   logic [Entries-1:0] live_before;
   logic [Entries-1:0] freed_before;
-  logic allocated_before;
-  index_t allocated_index_before;
+  logic [Entries-1:0] allocated;
+  logic [Entries-1:0] allocated_before;
+
+  assign allocated = Entries'(allocate) << allocate_index;
 
   always_ff @(posedge clk) begin
     if (allocate) begin
@@ -533,26 +535,22 @@ module gi_trk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_hit             <= '0;
-      live_before            <= '0;
-      freed_before           <= '0;
-      allocated_before       <= 1'b0;
-      allocated_index_before <= '0;
+      shadow_hit       <= '0;
+      live_before      <= '0;
+      freed_before     <= '0;
+      allocated_before <= '0;
     end else begin
-      for (int entry = 0; entry < Entries; entry++) begin
-        for (int port = 0; port < Ports; port++) begin
-          if (read_hit[port] && egr_index[port] == IndexW'(entry)) begin
-            shadow_hit[entry][port] <= 1'b1;
-          end
-        end
-        if (allocate && allocate_index == IndexW'(entry)) begin
-          shadow_hit[entry] <= '0;
+      for (int port = 0; port < Ports; port++) begin
+        if (read_hit[port]) begin
+          shadow_hit[egr_index[port]][port] <= 1'b1;
         end
       end
-      live_before            <= live;
-      freed_before           <= freed;
-      allocated_before       <= allocate;
-      allocated_index_before <= allocate_index;
+      if (allocate) begin
+        shadow_hit[allocate_index] <= '0;
+      end
+      live_before      <= live;
+      freed_before     <= freed;
+      allocated_before <= allocated;
     end
   end
 
@@ -586,15 +584,15 @@ module gi_trk
   // Properties of the proof, one expression each
 
   // No loss: a live entry leaves only by retirement or aging, an entry comes live only by
-  // allocation, an allocation never takes a live entry, and a live key is always found
-  for (genvar entry = 0; entry < Entries; entry++) begin : g_entry_checks
-    p_live_held :
-    assert property (@(posedge clk) disable iff (!rst_n) !(live_before[entry] && !live[entry] && !freed_before[entry]));
+  // allocation, an allocation never takes a live entry, and a live key is always found. The
+  // entry properties take all entries in one vector, because the simulator spends its assertion
+  // time per property and cycle, and a property for each of the 256 entries made these checks
+  // the costliest of the design.
+  p_live_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (live_before & ~live & ~freed_before) == '0);
 
-    p_live_allocated :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !(!live_before[entry] && live[entry] && !(allocated_before && allocated_index_before == IndexW'(entry))));
-  end
+  p_live_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) (~live_before & live & ~allocated_before) == '0);
 
   p_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) !(allocate && live_after_egress[allocate_index]));
@@ -630,14 +628,11 @@ module gi_trk
 
 `ifndef FORMAL
   // The same properties for simulation
-  for (genvar entry = 0; entry < Entries; entry++) begin : g_entry_sva
-    a_live_held :
-    assert property (@(posedge clk) disable iff (!rst_n) live[entry] && !freed[entry] |=> live[entry]);
+  a_live_held :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ($past(live & ~freed) & ~live) == '0);
 
-    a_live_allocated :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !live[entry] && !(allocate && allocate_index == IndexW'(entry)) |=> !live[entry]);
-  end
+  a_live_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> ($past(~live & ~allocated) & live) == '0);
 
   a_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) allocate |-> !live_after_egress[allocate_index]);
