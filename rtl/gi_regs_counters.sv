@@ -135,6 +135,13 @@ module gi_regs_counters
   assign global_amount[13] = EventCountW'(servo_event.clamped);
   assign global_amount[14] = servo_event.evt_overflow;
 
+`ifndef SYNTHESIS
+  // Counters that went down without a clear, one bit each. All 207 counters are checked in one
+  // property, because the simulator spends its assertion time per property and cycle.
+  logic [NumPorts-1:0][NumPortCounters-1:0] port_wrapped;
+  logic [NumGlobalCounters-1:0] global_wrapped;
+`endif
+
   // Per-port counters
   for (genvar p = 0; p < NumPorts; p++) begin : g_port
     for (genvar i = 0; i < NumPortCounters; i++) begin : g_counter
@@ -170,8 +177,7 @@ module gi_regs_counters
         end
       end
 
-      a_never_wraps :
-      assert property (@(posedge clk) disable iff (!rst_n) kept |-> value >= previous);
+      assign port_wrapped[p][i] = kept && (value < previous);
 `endif
     end
   end
@@ -209,10 +215,14 @@ module gi_regs_counters
       end
     end
 
-    a_never_wraps :
-    assert property (@(posedge clk) disable iff (!rst_n) kept |-> value >= previous);
+    assign global_wrapped[i] = kept && (value < previous);
 `endif
   end
+
+`ifndef SYNTHESIS
+  a_never_wraps :
+  assert property (@(posedge clk) disable iff (!rst_n) port_wrapped == '0 && global_wrapped == '0);
+`endif
 
   // Read
   always_comb begin
