@@ -12,8 +12,8 @@ from operator import itemgetter
 import cocotb
 from cocotb.clock import Clock
 from cocotb.handle import Immediate
-from cocotb.triggers import ClockCycles, Event, FallingEdge, Lock, ReadOnly, Timer, with_timeout
-from cocotb.utils import get_sim_time
+from cocotb.triggers import ClockCycles, Event, FallingEdge, Lock, ReadOnly, RisingEdge, Timer, with_timeout
+from cocotb.utils import get_sim_steps, get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 import cover
@@ -54,10 +54,17 @@ def seed(default: int) -> int:
 
 def resolved(handle):
     """Integer value of a handle, or None when it holds X or Z."""
-    value = handle.value
-    if not value.is_resolvable:
+    # The value string comes straight from the simulator, because building a LogicArray for every read was a
+    # large part of the testbench's time. int() refuses any X or Z in it.
+    try:
+        return int(handle._handle.get_signal_val_binstr(), 2)
+    except ValueError:
         return None
-    return int(value)
+
+
+def binstr(handle):
+    """Value of a handle as a binary string, MSB first, with any X or Z as a letter."""
+    return handle._handle.get_signal_val_binstr()
 
 
 def bits(text: str, low: int, width: int):
@@ -276,6 +283,11 @@ class MacTx:
         self.lockstep = False
         self.history = [dict() for _ in range(NUM_PORTS)]
         self.written = {}
+        dut = env.dut
+        self.tvalid = dut.mac_tx_tvalid
+        self.tdata = dut.mac_tx_tdata
+        self.tkeep = dut.mac_tx_tkeep
+        self.tlast = dut.mac_tx_tlast
 
     def abort(self):
         for port in range(NUM_PORTS):
@@ -292,25 +304,39 @@ class MacTx:
         subns = 0
         if n is not None and self.enabled:
             rng = self.env.rng
-            withheld = rng.random() < self.withhold
-            shared = rng.randint(0, SUBNS_MAX)
+            draw = rng.random
+            # _randbelow(SUBNS_MAX + 1) is what randint(0, SUBNS_MAX) calls, so a seed keeps its stimulus
+            draw_subns = rng._randbelow
+            withhold = self.withhold
+            withheld_port = self.withheld
+            lockstep = self.lockstep
+            bucket = self.bucket
+            slot = n + self.rl
+            withheld = draw() < withhold
+            shared = draw_subns(SUBNS_MAX + 1)
             for port in range(NUM_PORTS):
-                self.bucket[port] = max(0, self.bucket[port] - CYCLE_TIME)
-                if self.bucket[port] > 2 * 8 * BYTE_TIME:
+                level = bucket[port] - CYCLE_TIME
+                if level < 0:
+                    level = 0
+                if level > 2 * 8 * BYTE_TIME:
+                    bucket[port] = level
                     continue
-                if self.blocked >> port & 1 or (self.withheld is not None and self.withheld(port, n)):
+                if self.blocked >> port & 1 or (withheld_port is not None and withheld_port(port, n)):
+                    bucket[port] = level
                     continue
-                if self.lockstep:
+                if lockstep:
                     if withheld:
+                        bucket[port] = level
                         continue
                     offset = shared
                 else:
-                    if rng.random() < self.withhold:
+                    if draw() < withhold:
+                        bucket[port] = level
                         continue
-                    offset = rng.randint(0, SUBNS_MAX)
-                self.bucket[port] += 8 * BYTE_TIME
+                    offset = draw_subns(SUBNS_MAX + 1)
+                bucket[port] = level + 8 * BYTE_TIME
                 self.grants[port][n] = offset
-                self.history[port][n + self.rl] = offset
+                self.history[port][slot] = offset
                 ready |= 1 << port
                 subns |= offset << (10 * port)
         dut = self.env.dut
@@ -323,7 +349,7 @@ class MacTx:
 
     def sample(self, n):
         env = self.env
-        valid = resolved(env.dut.mac_tx_tvalid)
+        valid = resolved(self.tvalid)
         if valid is None:
             env.error(f"cycle {n}: mac_tx_tvalid is unknown")
             return
@@ -332,8 +358,16 @@ class MacTx:
                 env.error("mac_tx_tvalid high while engine_ready is low")
             return
         data = keep = last = None
+        slot = n - self.rl
         for port in range(NUM_PORTS):
-            grant = self.grants[port].pop(n - self.rl, None)
+            grants = self.grants[port]
+            grant = grants.pop(slot, None)
+            # Grants are kept in cycle order, so any left from before this slot are at the front
+            while grants:
+                oldest = next(iter(grants))
+                if oldest >= slot:
+                    break
+                del grants[oldest]
             beat = valid >> port & 1
             current = self.frame[port]
             if not beat:
@@ -343,9 +377,9 @@ class MacTx:
             if grant is None:
                 env.error(f"port {port} cycle {n}: beat in a slot that was not granted")
             if data is None:
-                data = str(env.dut.mac_tx_tdata.value)
-                keep = str(env.dut.mac_tx_tkeep.value)
-                last = str(env.dut.mac_tx_tlast.value)
+                data = binstr(self.tdata)
+                keep = binstr(self.tkeep)
+                last = binstr(self.tlast)
             beat_keep = bits(keep, 8 * port, 8)
             beat_data = bits(data, 64 * port, 64)
             beat_last = bits(last, port, 1)
@@ -373,9 +407,6 @@ class MacTx:
                     env.pdelay_sent(current)
                 else:
                     env.sb.tx_frame(current)
-        for port in range(NUM_PORTS):
-            for stale in [cycle for cycle in self.grants[port] if cycle < n - self.rl]:
-                del self.grants[port][stale]
         if n % 4096 == 0:
             for history in self.history:
                 for stale in [slot for slot in history if slot < n - 16384]:
@@ -520,6 +551,7 @@ class Fabric:
     async def _egress(self, port):
         source = self.sources[port]
         queue = self.queues[port]
+        edge = RisingEdge(self.env.dut.clk)
         while True:
             if not queue:
                 self.wake[port].clear()
@@ -528,11 +560,11 @@ class Fabric:
             item = queue[0]
             env = self.env
             if env.cycle is None or env.cycle < item.ready or self.hold_egress:
-                await ClockCycles(env.dut.clk, 1)
+                await edge
                 continue
             # A frame with a gap goes to an idle source, so that its first beat is the next one on the bus
             if item.gap is not None and not source.idle():
-                await ClockCycles(env.dut.clk, 1)
+                await edge
                 continue
             queue.popleft()
             self.in_flight -= 1
@@ -1171,6 +1203,9 @@ class TopEnv:
         self.pdelay.link_low = self.link_low
         self.latency_history = [{"rx": [(-1, 0)], "tx": [(-1, 0)]} for _ in range(NUM_PORTS)]
         self.generated_listeners = []
+        self.cycle_count = dut.cycle_count
+        self.pps_out = dut.pps_out
+        self.fab_tx = [AxiStreamBus.from_prefix(dut, f"fab_tx{port}") for port in range(NUM_PORTS)]
 
     # Bring-up
 
@@ -1206,7 +1241,7 @@ class TopEnv:
             getattr(dut, f"fab_tx{port}_tvalid").value = 0
             getattr(dut, f"fab_rx{port}_tready").value = 0
         await Timer(CLOCK_PS // 2, "ps")
-        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start(start_high=False))
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps", impl="gpi").start(start_high=False))
         await ClockCycles(dut.clk, 3)
         self.fabric = Fabric(self)
         self.fabric.start()
@@ -1246,11 +1281,14 @@ class TopEnv:
 
     async def _run(self):
         dut = self.dut
+        falling = FallingEdge(dut.clk)
+        settled = ReadOnly()
+        engine_ready = dut.engine_ready
         while True:
-            await FallingEdge(dut.clk)
-            self.fall_time = get_sim_time("ps")
+            await falling
+            self.fall_time = get_sim_time()
             self.ticks += 1
-            ready = resolved(dut.engine_ready)
+            ready = resolved(engine_ready)
             if ready is None:
                 if self.reset_release is not None:
                     self.error("engine_ready is unknown after reset release")
@@ -1266,8 +1304,8 @@ class TopEnv:
                 self.set_link(port, up)
             self.mac_rx.drive(n)
             self.mac_tx.drive(n)
-            await ReadOnly()
-            if n is not None and not resolved(dut.engine_ready):
+            await settled
+            if n is not None and not resolved(engine_ready):
                 self.on_reset()
                 continue
             if n is not None:
@@ -1343,10 +1381,10 @@ class TopEnv:
                 if resolved(getattr(dut, f"fab_rx{port}_tvalid")) or resolved(getattr(dut, f"fab_tx{port}_tready")):
                     self.error(f"port {port}: fabric handshake active while engine_ready is low")
             return
-        count = resolved(dut.cycle_count)
+        count = resolved(self.cycle_count)
         if count != n % 256:
             self.error(f"cycle {n}: cycle_count reads {count}, expected {n % 256}")
-        pps = resolved(dut.pps_out)
+        pps = resolved(self.pps_out)
         if pps is None:
             self.error(f"cycle {n}: pps_out is unknown")
         elif pps and not self.pps_level:
@@ -1507,7 +1545,7 @@ class TopEnv:
         # A change made from the rising edge on is first present in the next cycle. Changes are made at the falling
         # edge or once the rising edge has been sampled, so none meets a clock edge and the outcome has no free cycle.
         if self.cycle is not None and self.link >> port & 1 != bool(up):
-            late = get_sim_time("ps") - self.fall_time >= CLOCK_PS // 2
+            late = get_sim_time() - self.fall_time >= get_sim_steps(CLOCK_PS // 2, "ps")
             self.link_edges[port].append((self.cycle + int(late), bool(up)))
         self.link_history[port].append((self.cycle or 0, bool(up)))
         if up:
@@ -1547,20 +1585,19 @@ class TopEnv:
 
     def watch_handover(self, n):
         """Cycle of each first beat taken on fab_tx, given to the oldest scoreboard frame still without one."""
-        dut = self.dut
-        for port in range(NUM_PORTS):
-            if not (resolved(getattr(dut, f"fab_tx{port}_tvalid")) and resolved(getattr(dut, f"fab_tx{port}_tready"))):
+        for port, bus in enumerate(self.fab_tx):
+            if not (resolved(bus.tvalid) and resolved(bus.tready)):
                 continue
             first = self.first_beat[port]
-            self.first_beat[port] = bool(resolved(getattr(dut, f"fab_tx{port}_tlast")))
+            self.first_beat[port] = bool(resolved(bus.tlast))
             if not first:
                 continue
-            data = resolved(getattr(dut, f"fab_tx{port}_tdata"))
+            data = resolved(bus.tdata)
             head = next((item for item in self.sb.tx[port] if item.handover is None), None)
             if head is None or data is None or lanes(data, 0xFF)[: len(head.frame)] != head.frame[:8]:
                 continue
             # A beat without metadata is no handover of a frame that carries it, even with the same first bytes
-            user = resolved(getattr(dut, f"fab_tx{port}_tuser"))
+            user = resolved(bus.tuser)
             if head.record is not None and not (user or 0) >> engine.META_BITS & 1:
                 continue
             head.handover = n
@@ -1574,7 +1611,9 @@ class TopEnv:
         return any(cycle + 8 >= since and up for cycle, up in self.link_history[port])
 
     async def wait_cycles(self, count):
-        await ClockCycles(self.dut.clk, count)
+        edge = RisingEdge(self.dut.clk)
+        for _ in range(count):
+            await edge
 
     def idle(self):
         return (
@@ -1600,7 +1639,7 @@ class TopEnv:
             if quiet > settle:
                 self.sb.finish_discards()
                 self.pdelay.finish_discards(self.cycle)
-            await ClockCycles(self.dut.clk, 1)
+            await RisingEdge(self.dut.clk)
         else:
             raise TestFailure(
                 f"traffic did not drain in {limit} cycles: receive pending {[len(q) for q in self.sb.rx]}, "
