@@ -429,6 +429,107 @@ class MacTx:
 # Fabric
 
 
+def level(handle):
+    """Integer value of a handle, raising ValueError on X or Z as a Logic would in a test."""
+    return int(handle._handle.get_signal_val_binstr(), 2)
+
+
+class FabricSource(AxiStreamSource):
+    """AXI stream source whose beats are built from byte slices instead of byte by byte."""
+
+    async def _run(self):
+        frame = None
+        offset = 0
+        self.active = False
+        bus = self.bus
+        lanes = self.byte_lanes
+        edge = RisingEdge(self.clock)
+        while True:
+            await edge
+            ready = level(bus.tready)
+            valid = level(bus.tvalid)
+            if valid and not ready:
+                continue
+            if not frame and not self.queue.empty():
+                frame = self.queue.get_nowait()
+                self.dequeue_event.set()
+                self.queue_occupancy_bytes -= len(frame)
+                self.queue_occupancy_frames -= 1
+                self.current_frame = frame
+                frame.sim_time_start = get_sim_time()
+                frame.sim_time_end = None
+                frame.normalize()
+                self.active = True
+                offset = 0
+            if frame and not self.pause:
+                end = min(offset + lanes, len(frame.tdata))
+                keep = 0
+                for lane, bit in enumerate(frame.tkeep[offset:end]):
+                    keep |= (bit & 1) << lane
+                data = int.from_bytes(bytes(frame.tdata[offset:end]), "little")
+                user = frame.tuser[end - 1]
+                offset = end
+                last = offset >= len(frame.tdata)
+                if last:
+                    frame.sim_time_end = get_sim_time()
+                    frame.handle_tx_complete()
+                    frame = None
+                    self.current_frame = None
+                bus.tdata.value = data
+                bus.tvalid.value = 1
+                bus.tlast.value = int(last)
+                bus.tkeep.value = keep
+                bus.tuser.value = user
+            else:
+                bus.tvalid.value = 0
+                bus.tlast.value = 0
+                self.active = bool(frame)
+                if not frame and self.queue.empty():
+                    self.idle_event.set()
+                    self.active_event.clear()
+                    await self.active_event.wait()
+
+
+class FabricSink(AxiStreamSink):
+    """AXI stream sink that reads each beat once, as integers."""
+
+    async def _run(self):
+        frame = None
+        self.active = False
+        bus = self.bus
+        lanes = self.byte_lanes
+        edge = RisingEdge(self.clock)
+        wake = self.wake_event.wait()
+        while True:
+            pause_sample = bool(self.pause)
+            await edge
+            ready = level(bus.tready)
+            valid = level(bus.tvalid)
+            if ready and valid:
+                if not frame:
+                    frame = AxiStreamFrame(bytearray(), [], [], [], [])
+                    frame.sim_time_start = get_sim_time()
+                    self.active = True
+                keep = level(bus.tkeep)
+                frame.tdata.extend(level(bus.tdata).to_bytes(lanes, "little"))
+                frame.tkeep.extend(keep >> lane & 1 for lane in range(lanes))
+                frame.tuser.extend([level(bus.tuser)] * lanes)
+                if level(bus.tlast):
+                    frame.sim_time_end = get_sim_time()
+                    self.queue_occupancy_bytes += len(frame)
+                    self.queue_occupancy_frames += 1
+                    self.queue.put_nowait(frame)
+                    self.active_event.set()
+                    frame = None
+            else:
+                self.active = bool(frame)
+            paused = self.full() or pause_sample
+            bus.tready.value = not paused
+            if (not valid or paused) and pause_sample == bool(self.pause):
+                self.wake_event.clear()
+                await wake
+
+
 @dataclass
 class Queued:
     ready: int
@@ -448,10 +549,10 @@ class Fabric:
         self.sinks = []
         self.sources = []
         for port in range(NUM_PORTS):
-            sink = AxiStreamSink(
+            sink = FabricSink(
                 AxiStreamBus.from_prefix(dut, f"fab_rx{port}"), dut.clk, dut.engine_ready, reset_active_level=False
             )
-            source = AxiStreamSource(
+            source = FabricSource(
                 AxiStreamBus.from_prefix(dut, f"fab_tx{port}"), dut.clk, dut.rst_n, reset_active_level=False
             )
             sink.log.setLevel(logging.WARNING)
