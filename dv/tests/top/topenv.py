@@ -7,6 +7,7 @@ import random
 from bisect import bisect_left
 from collections import defaultdict, deque
 from dataclasses import dataclass, field
+from functools import partial
 from operator import itemgetter
 
 import cocotb
@@ -65,6 +66,15 @@ def resolved(handle):
 def binstr(handle):
     """Value of a handle as a binary string, MSB first, with any X or Z as a letter."""
     return handle._handle.get_signal_val_binstr()
+
+
+def subns_draw(rng):
+    """A function of no arguments that returns rng.randint(0, SUBNS_MAX)."""
+    # randint(0, SUBNS_MAX) of a plain Random returns _randbelow(SUBNS_MAX + 1), so a seed keeps its stimulus at a
+    # third of the cost. A source that overrides randint is left to it.
+    if type(rng).randint is random.Random.randint:
+        return partial(rng._randbelow, SUBNS_MAX + 1)
+    return partial(rng.randint, 0, SUBNS_MAX)
 
 
 def bits(text: str, low: int, width: int):
@@ -305,15 +315,14 @@ class MacTx:
         if n is not None and self.enabled:
             rng = self.env.rng
             draw = rng.random
-            # _randbelow(SUBNS_MAX + 1) is what randint(0, SUBNS_MAX) calls, so a seed keeps its stimulus
-            draw_subns = rng._randbelow
+            draw_subns = subns_draw(rng)
             withhold = self.withhold
             withheld_port = self.withheld
             lockstep = self.lockstep
             bucket = self.bucket
             slot = n + self.rl
             withheld = draw() < withhold
-            shared = draw_subns(SUBNS_MAX + 1)
+            shared = draw_subns()
             for port in range(NUM_PORTS):
                 level = bucket[port] - CYCLE_TIME
                 if level < 0:
@@ -333,7 +342,7 @@ class MacTx:
                     if draw() < withhold:
                         bucket[port] = level
                         continue
-                    offset = draw_subns(SUBNS_MAX + 1)
+                    offset = draw_subns()
                 bucket[port] = level + 8 * BYTE_TIME
                 self.grants[port][n] = offset
                 self.history[port][slot] = offset
