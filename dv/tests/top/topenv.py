@@ -453,6 +453,16 @@ class FabricSource(AxiStreamSource):
         bus = self.bus
         lanes = self.byte_lanes
         edge = RisingEdge(self.clock)
+
+        # Only changed values are written. A reset ends this coroutine and writes the bus itself, and the next one
+        # starts with nothing known.
+        written = {}
+
+        def drive(handle, value):
+            if written.get(handle) != value:
+                handle.value = value
+                written[handle] = value
+
         while True:
             await edge
             ready = level(bus.tready)
@@ -484,14 +494,14 @@ class FabricSource(AxiStreamSource):
                     frame.handle_tx_complete()
                     frame = None
                     self.current_frame = None
-                bus.tdata.value = data
-                bus.tvalid.value = 1
-                bus.tlast.value = int(last)
-                bus.tkeep.value = keep
-                bus.tuser.value = user
+                drive(bus.tdata, data)
+                drive(bus.tvalid, 1)
+                drive(bus.tlast, int(last))
+                drive(bus.tkeep, keep)
+                drive(bus.tuser, user)
             else:
-                bus.tvalid.value = 0
-                bus.tlast.value = 0
+                drive(bus.tvalid, 0)
+                drive(bus.tlast, 0)
                 self.active = bool(frame)
                 if not frame and self.queue.empty():
                     self.idle_event.set()
@@ -509,6 +519,7 @@ class FabricSink(AxiStreamSink):
         lanes = self.byte_lanes
         edge = RisingEdge(self.clock)
         wake = self.wake_event.wait()
+        driven = None
         while True:
             pause_sample = bool(self.pause)
             await edge
@@ -533,7 +544,9 @@ class FabricSink(AxiStreamSink):
             else:
                 self.active = bool(frame)
             paused = self.full() or pause_sample
-            bus.tready.value = not paused
+            if driven is not paused:
+                bus.tready.value = not paused
+                driven = paused
             if (not valid or paused) and pause_sample == bool(self.pause):
                 self.wake_event.clear()
                 await wake
