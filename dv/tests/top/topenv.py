@@ -324,26 +324,26 @@ class MacTx:
             withheld = draw() < withhold
             shared = draw_subns()
             for port in range(NUM_PORTS):
-                level = bucket[port] - CYCLE_TIME
-                if level < 0:
-                    level = 0
-                if level > 2 * 8 * BYTE_TIME:
-                    bucket[port] = level
+                fill = bucket[port] - CYCLE_TIME
+                if fill < 0:
+                    fill = 0
+                if fill > 2 * 8 * BYTE_TIME:
+                    bucket[port] = fill
                     continue
                 if self.blocked >> port & 1 or (withheld_port is not None and withheld_port(port, n)):
-                    bucket[port] = level
+                    bucket[port] = fill
                     continue
                 if lockstep:
                     if withheld:
-                        bucket[port] = level
+                        bucket[port] = fill
                         continue
                     offset = shared
                 else:
                     if draw() < withhold:
-                        bucket[port] = level
+                        bucket[port] = fill
                         continue
                     offset = draw_subns()
-                bucket[port] = level + 8 * BYTE_TIME
+                bucket[port] = fill + 8 * BYTE_TIME
                 self.grants[port][n] = offset
                 self.history[port][slot] = offset
                 ready |= 1 << port
