@@ -1,6 +1,7 @@
 """Testbench around gi_top_tb: MAC, fabric and APB models with the scoreboard."""
 
 import copy
+import functools
 import logging
 import os
 import random
@@ -1328,7 +1329,11 @@ class TopEnv:
         self.generated_listeners = []
         self.cycle_count = dut.cycle_count
         self.pps_out = dut.pps_out
-        self.fab_tx = [AxiStreamBus.from_prefix(dut, f"fab_tx{port}") for port in range(NUM_PORTS)]
+
+    @functools.cached_property
+    def fab_tx(self):
+        """Fabric egress buses, found on first use, because the two-engine testbench has none."""
+        return [AxiStreamBus.from_prefix(self.dut, f"fab_tx{port}") for port in range(NUM_PORTS)]
 
     # Bring-up
 
