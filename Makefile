@@ -210,14 +210,12 @@ ALL_RUNS := $(foreach suite,$(SUITES),$(foreach module,$($(suite).modules),\
   $(foreach part,$(call parts_of,$(suite),$(module)),$(foreach simulator,$(SIMULATORS),$(suite)/$(simulator)/$(part)))))
 
 # The longest runs start first, so that none of them is left running alone at the end of the step
-TEST_FIRST ?= top/test_stress top/test_stress_peers top/test_link top/test_wire.line_rate_all_ports \
-  top/test_reset.reset_every_unit top/test_two_step.follow_ups_behind_traffic top/test_egress_pause \
-  top/test_irq.peer_delay_sources top/test_servo.outlier_run top/test_servo.clamp top/test_servo.rest \
-  top/test_pdelay_faults.missing_and_stray_responses top/test_pdelay_faults.phc_step_during_exchanges \
-  top/test_two_step.duplicates_wrap_and_domains top/test_two_step_corners.back_to_back_on_every_port \
-  top/test_two_step.pending_256 top/test_two_step_corners.link_down_around_a_pair top/test_reset.rest \
-  top/test_irq.servo_and_tracker_sources top/test_wire.rest pdelay_pair/test_pdelay_pair trk/test_random_0 \
-  trk/test_random_3 trk/test_random_2 trk/test_random_1
+TEST_FIRST ?= top/test_stress_peers top/test_stress pdelay_pair/test_pdelay_pair top/test_pdelay \
+  top/test_wire.line_rate_all_ports top/test_rate_ratio top/test_servo_lock_two_step top/test_servo_lock \
+  top/test_servo_lock_two_step_fast top/test_servo_lock_slow top/test_pdelay_faults.missing_and_stray_responses \
+  top/test_pdelay_faults.phc_step_during_exchanges top/test_reset.reset_every_unit top/test_link top/test_servo.clamp \
+  top/test_servo_response top/test_irq.peer_delay_sources top/test_servo.rest top/test_pdelay_timing \
+  top/test_corners.rest top/test_servo.outlier_run top/test_pdelay_timeouts top/test_egress_pause top/test_meet
 FIRST_RUNS := $(foreach first,$(TEST_FIRST),$(filter $(subst /,/%/,$(first)),$(ALL_RUNS)))
 RUNS := $(FIRST_RUNS) $(filter-out $(FIRST_RUNS),$(ALL_RUNS))
 
