@@ -82,14 +82,14 @@ These work and are tested at the top level on both simulators:
 
 | Command | What it does |
 |---|---|
-| `make ci` | the test command: lint, test, coverage, elab, formal, mutants and probes in four parallel lanes, every step even when one fails, with the wall-clock and CPU time of each |
+| `make ci` | the test command: lint, test, coverage, elab, formal, mutants and probes, all sharing one pool of `JOBS` job slots (the core count), every step even when one fails, with the wall-clock and CPU time of each |
 | `make lint` | Verilator `-Wall`, slang and the Verible format check on `rtl/gi.f` |
 | `make test` | every cocotb test module of `dv/tests/*` on the simulator and under Verilator (built first, with coverage), in parallel, the long modules in parts (`SUITE_SPLIT` in `suite.mk`) |
 | `make coverage` | merges the Verilator coverage and cover points of the last `make test` and checks them per unit against `dv/coverage/waivers.tsv` |
 | `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make formal` | proofs at reduced size of the tracker, correction pipeline, ingress queue, hardware clock, egress launch and rewriter with their cover traces, and the equivalence proofs of surviving mutant rows (`formal/mutants`) |
-| `make mutants` | the rows of `dv/mutants/mutants.tsv` of the units listed in `MUTANT_UNITS`, each against the case of its `filter` column |
-| `make probes` | the planted link-down faults of `dv/mutants/probes.tsv`, each of which the link test must catch |
+| `make mutants` | the rows of `dv/mutants/mutants.tsv` of the units listed in `MUTANT_UNITS`, each against the case of its `filter` column; a row proved equivalent is judged by its proof in `make formal` and not simulated |
+| `make probes` | the planted link-down faults of `dv/mutants/probes.tsv`, each against the case of the link test in its `filter` column, which must catch it |
 | `make soak` | the soak with peer delay (`top/test_stress_peers`) on the seeds of `SOAK_SEEDS` (2 to 5), each on both simulators with the test's own seed set to the same number, where no failure counts as known (not part of `make ci`) |
 | `make synth` | synthesis of the whole design for ASAP7 at 425 MHz with its timing and per-unit area report (not part of `make ci`); `SYNTH_SEED=1` gives the second run |
 | `make gates` | the short pair test (`top/test_short_pair`) on the netlist of the last `make synth` from unknown values, with the ASAP7 cell models and the RAM macro models of `dv/gate`, after the same test on the RTL with the macros in place (not part of `make ci`) |
@@ -122,8 +122,8 @@ each step are listed in [tools/README.rst](tools/README.rst).
 | soak with peer delay (`make test` for the test's own seed, `make soak` for seeds 2 to 5, `top/test_stress_peers`) | 5 seeds pass on both simulators (seeds 2 to 5 run on the design before the timing fixes and the link-down flag of the Follow_Up copies, the test's own seed also after them in `.ci/run`): 4,493 to 5,820 frames, 18 to 23 link flaps over all ports (2 to 8 on the two peer-delay ports), 15 to 47 frames discarded for a down link, 0 or 1 engine Pdelay_Req among them, 4 resets each; 513 to 988 s on the simulator and 371 to 484 s under Verilator per seed | every frame, counter, tracker count and peer-delay measurement equal to the model |
 | link flaps around a frame's first slot (`make test`, `top/test_link_flap`) | one-step Sync, two-step Sync, Follow_Up copy, one-step and two-step Pdelay_Resp, each granted 1 to 4 cycles before (the Follow_Up copy up to 20) and 1 and 2 cycles after a flap of 1 and of 2 cycles: every frame granted up to cycle k + 1 of the fall sent whole in the held slot, every frame granted in k + 2 discarded and counted, a two-step Pdelay_Resp discarded with no follow-up, on both simulators | the link-down rule of the specification |
 | peer-delay timeouts (`make test`, `top/test_pdelay_timeouts`) | a two-step neighbour withholding 3 of 7 follow-ups, and one sending them about 1,500 cycles late, with a timeout of 1,000 cycles: `pdly_timeouts`, its status bit and `irq` first set 1,004 cycles after the request's grant, no measurement and no `pdly_exchanges` from a broken exchange, each late follow-up discarded, on both simulators | a timeout for each broken exchange and no measurement from it |
-| link-down probes (`make probes`) | 8 planted faults moving the discard one cycle or one frame early or late, 8 caught by `top/test_link` | every probe caught |
-| mutants (`make mutants`, `make formal`) | 36 rows: 27 killed (each by the one case of its filter), 8 proved equivalent, 1 waived | every row killed or proved equivalent, at most two waived |
+| link-down probes (`make probes`) | 8 planted faults moving the discard one cycle or one frame early or late, 8 caught by one case of `top/test_link` each (`link_window_edges` 7, `link_down_in_flight` 1) | every probe caught |
+| mutants (`make mutants`, `make formal`) | 36 rows: 27 killed (each by the one case of its filter), 8 proved equivalent in `make formal` (not simulated), 1 waived | every row killed or proved equivalent, at most two waived |
 | line and branch coverage under Verilator (`make coverage`) | lines / branches: parse 99.3% / 100%, egress 98.6% / 99.3%, patch 94.9% / 97.6%, rtc 100% / 100%, trk 100% / 98.9%, pdly 96.4% / 98.1%, servo 96.7% / 95.5%, phc 97.3% / 100%, regs 97.8% / 98.4%, common 97.2% / 97.8%; whole block 97.9% / 98.2% | 90% of lines and branches in every unit |
 | cover points (`make coverage`) | 284 of 286 bins hit on both simulators, the 2 others (low saturation) unreachable and listed with their reason | every bin hit |
 
@@ -226,6 +226,12 @@ case, and a release carries none. The tracker's layout also misses `make pnr` on
   of the surrounding design: M029 on the servo enable being low in reset and the cycle after, M033 on every egress
   beat but the last being full. The proof of M026 takes about 10 minutes on one core and gave no answer once on a
   machine loaded far beyond its cores.
+- `link_window_edges` of `top/test_link` waits for the frames it expects until its watchdog of 200,000 cycles once it
+  has misjudged one, so a failing run takes about 520 CPU seconds instead of ending at the first error. Probe P007,
+  which it also catches, runs `link_down_in_flight` for that reason.
+- The tracker's per-entry checks and the counters' wrap check are each one property over all entries or counters,
+  because the simulator spends its assertion time per property and cycle. A failure names the cycle but not the
+  entry or counter, which the waveform shows (`live`, `freed`, `port_wrapped`, `global_wrapped`).
 - The mutant table holds 36 rows where the requirement names 30, because rows leave only when their line is gone and
   parse keeps 8 rows against a share of 4.
 - The egress proof is bounded at 26 cycles: abc pdr had not finished after 25 minutes, and 26 cycles cover short
