@@ -128,27 +128,30 @@ each step are listed in [tools/README.rst](tools/README.rst).
 | cover points (`make coverage`) | 284 of 286 bins hit on both simulators, the 2 others (low saturation) unreachable and listed with their reason | every bin hit |
 
 `make ci` prints the wall-clock and the CPU time of every step, and `make test` those of every run and Verilator
-build. The last `.ci/run`, on a clean clone with an empty HOME on 8 cores, passed in 61 min 12 s (3,672 s): 306 test
-cases passed, 0 failed and none known, coverage at target, every proof passed, the 36 mutant rows and the 8 probes
-judged. A layout run at low priority shared the machine in its first 45 minutes (load average 10 to 17 then, 7.5 over
-the run). Its steps, which run in four lanes side by side:
+build. The last `.ci/run`, on a clean clone with an empty HOME on 8 cores and an otherwise idle machine, passed in
+26 min 25 s (1,585 s, of which `make ci` took 1,581 s): 306 test cases passed, 0 failed and none known, coverage at
+target, every proof passed, the 36 mutant rows and the 8 probes judged. All steps share one pool of 8 job slots,
+which the test step asks for first:
 
 | Step | Wall-clock time | CPU time |
 |---|---|---|
-| lint | 60 s | 27 s |
-| test (5 Verilator models, then 142 runs on the two simulators) | 3,652 s | 17,446 s |
+| lint | 28 s | 24 s |
+| test (5 Verilator models, then 142 runs on the two simulators) | 1,576 s | 8,970 s |
 | coverage | 5 s | 5 s |
-| elab | 5 s | 3 s |
-| formal (6 unit proofs and 8 mutant proofs) | 1,228 s | 937 s |
-| mutants (36 rows with their baselines) | 2,777 s | 5,559 s |
-| probes (8 rows, each a whole `top/test_link`) | 2,277 s | 2,145 s |
+| elab | 6 s | 3 s |
+| formal (6 unit proofs and 8 mutant proofs) | 657 s | 911 s |
+| mutants (28 rows simulated with 15 baselines, 8 judged by their proofs) | 502 s | 854 s |
+| probes (8 rows, each one case of `top/test_link`, with 2 baselines) | 180 s | 180 s |
 
-The Verilator models at -O1 took 1,780 CPU seconds (two engines 728 s, top level 451 s, underrun 434 s, tracker 86 s,
-rtc 81 s). The test runs took 8,782 CPU seconds on the simulator and 6,875 under Verilator; the longest were
-`pdelay_pair/test_pdelay_pair` (543 s under Verilator, 409 s on the simulator), `top/test_stress_peers` (480 s) and
-`top/test_stress` (427 s). The top-level model built at -Os, Verilator's default, took 908 CPU seconds and ran
-`top/test_pair` no faster than the one at -O1 (48 against 49 CPU seconds), while one at -O0 built in 259 s and ran it
-in 160 s. Test and mutant runs stop at 1,800 CPU seconds, and at two hours of wall-clock time only against a hang.
+The Verilator models at -O1 took 1,329 CPU seconds (two engines 517 s, top level 338 s, underrun 330 s, rtc 78 s,
+tracker 66 s). The test runs took 5,518 CPU seconds on the simulator and 2,117 under Verilator; the longest were
+`top/test_stress_peers` (278 s on the simulator, 99 s under Verilator), `top/test_stress` (251 s) and
+`top/test_pdelay` (244 s). The proof of mutant M026 (about 11 minutes on one core) ends the formal step. Only the
+top level of each Verilator model is public, because the testbenches touch no signal below it: with every signal
+public, a run of `top/test_meet` took 96 CPU seconds against 32. The top-level model built at -Os, Verilator's
+default, took 908 CPU seconds and ran `top/test_pair` no faster than the one at -O1, while one at -O0 built in 259 s
+and ran it three times slower (both measured with every signal public). Test and mutant runs stop at 1,800 CPU
+seconds, and at two hours of wall-clock time only against a hang.
 
 ## Release
 
@@ -185,13 +188,10 @@ case, and a release carries none. The tracker's layout also misses `make pnr` on
   copies differ only in their port number and were not laid out.
 - Each unit was laid out once, with one placement seed. The smallest margins (setup at the slow corner in
   `gi_egress_port`, hold at the fast corner in `gi_pdly`) have not been checked over other seeds.
-- `.ci/run` takes 61 minutes on 8 cores (3,672 s in the last run, with a low-priority layout run beside it for its
-  first 45 minutes), where the requirement aims at half an hour. Its steps use about 435 CPU-minutes, so 8 cores need
-  at least 54 minutes for them however they are scheduled. The test runs take 290 CPU-minutes (146 on the simulator,
-  115 under Verilator, 30 for the Verilator models), the mutants 93 (of which the whole-module runs of the 9 survivors
-  and their baselines take most), the probes 36 (each a whole `top/test_link`) and the proofs 16. The four lanes
-  start about 30 processes on 8 cores.
-- The underrun suite keeps a Verilator model of its own, built with `GI_ALLOW_UNDERRUN`, which costs 7.5 CPU-minutes.
+- `.ci/run` needs about 183 CPU-minutes (10,950 CPU seconds over its steps in the last run), which 8 idle cores did in
+  26 minutes. A machine with fewer free cores takes longer in proportion, so a run on a busy or small machine can
+  pass the half hour the requirement aims at.
+- The underrun suite keeps a Verilator model of its own, built with `GI_ALLOW_UNDERRUN`, which costs 5.5 CPU-minutes.
   A plusarg with `$assertoff` on the underrun assertions cannot replace the define, because Verilator 5.052 ignores
   the scope of `$assertoff` and switches off every assertion.
 - `top/test_corners` runs in four parts, so the cover table that its last case logs shows only the cases of its own
