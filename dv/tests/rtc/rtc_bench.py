@@ -12,6 +12,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 import cover
 from correction import Kind, Result, correct, exact_total, residence, to_signed
 from structs import pack, unpack
+from signals import read_bits
 
 NUM_PORTS = 8
 LATENCY = 8
@@ -243,16 +244,13 @@ class RtcBench:
         self.dirty = False
 
     def _read(self, name):
-        # The simulator handle gives the bits as text, which skips a LogicArray for every read of every cycle
         handle = self.signals.get(name)
         if handle is None:
-            handle = self.signals[name] = getattr(self.dut, name)._handle
-        text = handle.get_signal_val_binstr()
-        try:
-            return int(text, 2)
-        except ValueError:
+            handle = self.signals[name] = getattr(self.dut, name)
+        value, text = read_bits(handle)
+        if value is None:
             self._fault(f"{name} is {text} in cycle {self.cycle}")
-            return None
+        return value
 
     def _sample(self):
         self.granted = []

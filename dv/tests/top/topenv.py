@@ -19,6 +19,7 @@ from cocotb.utils import get_sim_steps, get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 import cover
+from signals import read_bits
 import engine
 import pdelay
 import regs
@@ -56,12 +57,7 @@ def seed(default: int) -> int:
 
 def resolved(handle):
     """Integer value of a handle, or None when it holds X or Z."""
-    # The value string comes straight from the simulator, because building a LogicArray for every read was a
-    # large part of the testbench's time. int() refuses any X or Z in it.
-    try:
-        return int(handle._handle.get_signal_val_binstr(), 2)
-    except ValueError:
-        return None
+    return read_bits(handle)[0]
 
 
 def binstr(handle):

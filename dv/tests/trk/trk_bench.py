@@ -21,6 +21,7 @@ from tracker import (
     Tracker,
 )
 from structs import pack, unpack
+from signals import read_bits
 
 CLOCK_NS = 10
 DETAIL_LIMIT = 30
@@ -393,16 +394,13 @@ class TrkBench:
         return False
 
     def _read(self, name):
-        # The simulator handle gives the bits as text, which skips a LogicArray for every read of every cycle
         handle = self.signals.get(name)
         if handle is None:
-            handle = self.signals[name] = getattr(self.dut, name)._handle
-        text = handle.get_signal_val_binstr()
-        try:
-            return int(text, 2)
-        except ValueError:
+            handle = self.signals[name] = getattr(self.dut, name)
+        value, text = read_bits(handle)
+        if value is None:
             self.fault(f"cycle {self.cycle}: {name} is {text}")
-            return None
+        return value
 
     def _sample(self, process=True):
         cycle = self.cycle
