@@ -1,11 +1,16 @@
 """Signal reads shared by the cocotb testbenches."""
 
 
+def read_text(handle):
+    """Value of a handle as the simulator's binary string, MSB first, with any X or Z as a letter."""
+    # The text comes straight from the simulator, because building a LogicArray for every read of every cycle was a
+    # large part of the testbenches' time. This is the only place that reaches into cocotb's private _handle.
+    return handle._handle.get_signal_val_binstr()
+
+
 def read_bits(handle):
     """Integer value of a handle with its bits as text (MSB first); the value is None when a bit is X or Z."""
-    # The text comes straight from the simulator, because building a LogicArray for every read of every cycle was a
-    # large part of the testbenches' time
-    text = handle._handle.get_signal_val_binstr()
+    text = read_text(handle)
     try:
         return int(text, 2), text
     except ValueError:

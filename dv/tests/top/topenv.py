@@ -19,7 +19,7 @@ from cocotb.utils import get_sim_steps, get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 import cover
-from signals import read_bits
+from signals import read_bits, read_text
 import engine
 import pdelay
 import regs
@@ -62,7 +62,7 @@ def resolved(handle):
 
 def binstr(handle):
     """Value of a handle as a binary string, MSB first, with any X or Z as a letter."""
-    return handle._handle.get_signal_val_binstr()
+    return read_text(handle)
 
 
 def subns_draw(rng):
@@ -437,7 +437,7 @@ class MacTx:
 
 def level(handle):
     """Integer value of a handle, raising ValueError on X or Z as a Logic would in a test."""
-    return int(handle._handle.get_signal_val_binstr(), 2)
+    return int(read_text(handle), 2)
 
 
 class FabricSource(AxiStreamSource):
