@@ -17,6 +17,7 @@ from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Event, FallingEdge, Lock, ReadOnly, RisingEdge, Timer, with_timeout
 from cocotb.utils import get_sim_steps, get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+from cocotbext.axi import __version__ as axi_version
 
 import cover
 from signals import read_bits, read_text
@@ -433,6 +434,18 @@ class MacTx:
 
 
 # Fabric
+
+# FabricSource and FabricSink replace the _run loops of this cocotbext-axi release and lean on its queue, events
+# and reset handling. A different release stops the testbench at import. Its loops must then be compared with the
+# copies before AXI_LOOPS_VERSION and the pin in .ci/run are moved to it.
+AXI_LOOPS_VERSION = "0.1.28"
+
+if axi_version != AXI_LOOPS_VERSION:
+    raise RuntimeError(
+        f"cocotbext-axi {axi_version} is installed, but FabricSource and FabricSink copy the _run loops of "
+        f"{AXI_LOOPS_VERSION}. Compare them with AxiStreamSource._run and AxiStreamSink._run in cocotbext/axi/axis.py"
+        f" of {axi_version}, then set AXI_LOOPS_VERSION in dv/tests/top/topenv.py and the pin in .ci/run."
+    )
 
 
 def level(handle):
