@@ -17,9 +17,10 @@ from cocotb.handle import Immediate
 from cocotb.triggers import ClockCycles, Event, FallingEdge, Lock, ReadOnly, RisingEdge, Timer, with_timeout
 from cocotb.utils import get_sim_steps, get_sim_time
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
+from cocotbext.axi import __version__ as axi_version
 
 import cover
-from signals import read_bits
+from signals import read_bits, read_text
 import engine
 import pdelay
 import regs
@@ -62,7 +63,7 @@ def resolved(handle):
 
 def binstr(handle):
     """Value of a handle as a binary string, MSB first, with any X or Z as a letter."""
-    return handle._handle.get_signal_val_binstr()
+    return read_text(handle)
 
 
 def subns_draw(rng):
@@ -434,10 +435,22 @@ class MacTx:
 
 # Fabric
 
+# FabricSource and FabricSink replace the _run loops of this cocotbext-axi release and lean on its queue, events
+# and reset handling. A different release stops the testbench at import. Its loops must then be compared with the
+# copies before AXI_LOOPS_VERSION and the pin in .ci/run are moved to it.
+AXI_LOOPS_VERSION = "0.1.28"
+
+if axi_version != AXI_LOOPS_VERSION:
+    raise RuntimeError(
+        f"cocotbext-axi {axi_version} is installed, but FabricSource and FabricSink copy the _run loops of "
+        f"{AXI_LOOPS_VERSION}. Compare them with AxiStreamSource._run and AxiStreamSink._run in cocotbext/axi/axis.py"
+        f" of {axi_version}, then set AXI_LOOPS_VERSION in dv/tests/top/topenv.py and the pin in .ci/run."
+    )
+
 
 def level(handle):
     """Integer value of a handle, raising ValueError on X or Z as a Logic would in a test."""
-    return int(handle._handle.get_signal_val_binstr(), 2)
+    return int(read_text(handle), 2)
 
 
 class FabricSource(AxiStreamSource):
