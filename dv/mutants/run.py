@@ -4,7 +4,9 @@
 import argparse
 import importlib.util
 import os
+import select
 import shutil
+import stat
 import subprocess
 import sys
 import threading
@@ -18,6 +20,8 @@ TREE = ["Makefile", "tools", "syn", "rtl", "dv", "formal"]
 PROVED = "proved equivalent"
 PROOF_SCRIPT = Path("formal/mutants/prove.py")
 MAX_WAIVED = 2
+# Seconds between looks at the runner's own slot while a thread waits for a token
+SLOT_POLL = 0.2
 
 
 def read_table(table):
@@ -39,28 +43,84 @@ def is_proved(row):
     return row.get("waiver", "").startswith(PROVED)
 
 
+def is_pipe(descriptor):
+    try:
+        return stat.S_ISFIFO(os.fstat(descriptor).st_mode)
+    except OSError:
+        return False
+
+
 class Slots:
     """Job slots of the make that started the runner, when it runs a pool, so that the runs count against it."""
 
     def __init__(self):
-        self.fifo = None
-        for word in os.environ.get("MAKEFLAGS", "").split():
-            if word.startswith("--jobserver-auth=fifo:"):
-                self.fifo = os.open(word.partition("fifo:")[2], os.O_RDWR)
+        self.read_fd = self.write_fd = None
+        self.pooled = False
+        self.kind = "no make pool, one slot per thread"
         # The runner's own slot serves one run without a token
         self.own = threading.Lock()
 
+        auth = None
+        for word in os.environ.get("MAKEFLAGS", "").split():
+            if word == "--":
+                break
+            if word.startswith(("--jobserver-auth=", "--jobserver-fds=")):
+                auth = word.partition("=")[2]
+        if auth is None:
+            return
+        self.pooled = True
+
+        # The fifo of make 4.4 is opened here, so our reads need not block
+        if auth.startswith("fifo:"):
+            try:
+                self.read_fd = self.write_fd = os.open(auth.partition(":")[2], os.O_RDWR | os.O_NONBLOCK)
+                self.kind = "make pool through its fifo"
+            except OSError as error:
+                self.kind = f"own slot only, the fifo of make does not open ({error.strerror})"
+            return
+
+        # The pipe of make 4.3 and older is inherited, and its file description is make's as well, so it must stay
+        # blocking. A second open of the pipe through /proc is our own and reads without blocking. Where that
+        # fails, a read after select() can still block when another job takes the token first.
+        descriptors = auth.split(",")
+        if len(descriptors) != 2 or not all(part.isdigit() and is_pipe(int(part)) for part in descriptors):
+            self.kind = f"own slot only, the jobserver {auth} of make is not open here"
+            return
+        read_fd, self.write_fd = (int(part) for part in descriptors)
+        try:
+            self.read_fd = os.open(f"/proc/self/fd/{read_fd}", os.O_RDONLY | os.O_NONBLOCK)
+            self.kind = "make pool through its pipe"
+        except OSError:
+            self.read_fd = read_fd
+            self.kind = "make pool through its pipe, blocking reads"
+
     def acquire(self):
-        if self.fifo is None or self.own.acquire(blocking=False):
+        """None for the own slot or where no pool runs, else the token taken from the pool."""
+        if not self.pooled:
             return None
-        return os.read(self.fifo, 1)
+        if self.read_fd is None:
+            self.own.acquire()
+            return None
+
+        # Wait for a token, but take the own slot as soon as it frees
+        while not self.own.acquire(blocking=False):
+            if not select.select([self.read_fd], [], [], SLOT_POLL)[0]:
+                continue
+            try:
+                token = os.read(self.read_fd, 1)
+            except BlockingIOError:
+                continue
+            if not token:
+                raise RuntimeError("the job pool of make was closed")
+            return token
+        return None
 
     def release(self, token):
         if token is None:
-            if self.fifo is not None:
+            if self.pooled:
                 self.own.release()
         else:
-            os.write(self.fifo, token)
+            os.write(self.write_fd, token)
 
 
 def copy_tree(target):
@@ -167,8 +227,10 @@ def main():
     proofs = proof_ids() if any(is_proved(row) for row in rows) else set()
     simulated = [row for row in rows if not is_proved(row) and row["test"] != "-"]
     proved = [row for row in rows if is_proved(row)]
+    slots = Slots()
     print(f"{len(simulated)} rows simulated, {len(proved)} judged from their proofs in {PROOF_SCRIPT} "
           f"(make formal) without simulation")
+    print(f"job slots: {slots.kind}, at most {args.jobs} runs at once")
 
     # Every test must pass on the unchanged tree, or a kill means nothing. A row with a filter runs the one case
     # that kills it, and the baseline runs that same case.
@@ -184,7 +246,6 @@ def main():
     # first, because they take far longer than single cases.
     queue = [("." in test, "baseline", test, (index, test)) for index, test in enumerate(tests)]
     queue += [("." in test_of(row), "mutant", row["id"], row) for row in simulated]
-    slots = Slots()
 
     def in_slot(function, *arguments):
         token = slots.acquire()
