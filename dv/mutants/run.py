@@ -6,6 +6,7 @@ import importlib.util
 import os
 import select
 import shutil
+import signal
 import stat
 import subprocess
 import sys
@@ -20,6 +21,9 @@ TREE = ["Makefile", "tools", "syn", "rtl", "dv", "formal"]
 PROVED = "proved equivalent"
 PROOF_SCRIPT = Path("formal/mutants/prove.py")
 MAX_WAIVED = 2
+PASSING = ("killed", "proved", "waived")
+# These pass only where --prune drops their rows from the table
+PRUNED = ("no-build", "gone")
 # Seconds between looks at the runner's own slot while a thread waits for a token
 SLOT_POLL = 0.2
 
@@ -170,15 +174,26 @@ def run_test(tree, test, timeout):
     return judge(tree / "build" / "test" / suite / "sim" / module)
 
 
-def builds(tree, test):
-    """True if the simulator compiles the test's sources in this tree."""
-    suite = split_test(test)[0]
-    command = ["make", "--no-print-directory", "-C", str(tree), "BUILD_DIR=build", f"build/test/{suite}/sim.compile"]
-    return subprocess.run(command, capture_output=True, text=True).returncode == 0
+def run_limited(command, seconds):
+    """Exit code of a command, or None where it outlasts its time limit and its process group is killed."""
+    process = subprocess.Popen(command, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL, start_new_session=True)
+    try:
+        return process.wait(timeout=seconds)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return None
 
 
-def run_mutant(row, work, timeout):
-    """Apply one row to a copy of the tree and run its test."""
+def compile_suite(tree, suite, build_dir, seconds):
+    """Whether the simulator compiles a suite's sources in a tree: "built", "failed" or "timed out"."""
+    target = f"{build_dir}/test/{suite}/sim.compile"
+    code = run_limited(["make", "--no-print-directory", "-C", str(tree), f"BUILD_DIR={build_dir}", target], seconds)
+    return "timed out" if code is None else "built" if code == 0 else "failed"
+
+
+def run_mutant(row, work, timeout, compile_seconds):
+    """Apply one row to a copy of the tree, compile the copy and run the row's test."""
     number = locate(row)
     if number is None:
         return "gone"
@@ -188,8 +203,12 @@ def run_mutant(row, work, timeout):
     lines = path.read_text().splitlines(keepends=True)
     lines[number - 1] = row["new"] + "\n"
     path.write_text("".join(lines))
-    if not builds(tree, row["test"]):
-        return "no-build"
+
+    # The unchanged tree compiled before this, so a failed compile is the mutant's own
+    built = compile_suite(tree, split_test(row["test"])[0], "build", compile_seconds)
+    if built != "built":
+        return "no-build" if built == "failed" else "error"
+
     tests, problems, exit_code = run_test(tree, test_of(row), timeout)
     if exit_code in (TIMEOUT_EXIT, CPU_LIMIT_EXIT):
         return "timeout"
@@ -206,6 +225,7 @@ def main():
     parser.add_argument("--work", type=Path, default=Path("build/mutants"))
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--timeout", type=int, default=1800, help="CPU seconds of one run")
+    parser.add_argument("--compile-timeout", type=int, default=600, help="wall-clock seconds of one compile")
     parser.add_argument("--prune", action="store_true", help="drop rows that do not build or whose line is gone")
     args = parser.parse_args()
 
@@ -246,6 +266,8 @@ def main():
     # first, because they take far longer than single cases.
     queue = [("." in test, "baseline", test, (index, test)) for index, test in enumerate(tests)]
     queue += [("." in test_of(row), "mutant", row["id"], row) for row in simulated]
+    suites = sorted({split_test(row["test"])[0] for row in simulated})
+    compile_dir = work / "compile"
 
     def in_slot(function, *arguments):
         token = slots.acquire()
@@ -254,14 +276,31 @@ def main():
         finally:
             slots.release(token)
 
+    # A mutant compiles only after the unchanged tree compiled for its suite, so that a compile that fails for
+    # another reason (a missing simulator, a crash) is no "no-build". The compiles of the unchanged tree are
+    # queued first, so a mutant that waits for one never waits for a job that has not started.
+    def mutant_job(row):
+        if locate(row) is None:
+            return "gone"
+        if compiles[split_test(row["test"])[0]].result() != "built":
+            return "error"
+        return in_slot(run_mutant, row, work, args.timeout, args.compile_timeout)
+
     with ThreadPoolExecutor(args.jobs) as pool:
+        compiles = {suite: pool.submit(in_slot, compile_suite, Path.cwd(), suite, compile_dir, args.compile_timeout)
+                    for suite in suites}
         jobs = {(kind, name): pool.submit(in_slot, run_baseline, item) if kind == "baseline"
-                else pool.submit(in_slot, run_mutant, item, work, args.timeout)
+                else pool.submit(mutant_job, item)
                 for _, kind, name, item in sorted(queue, key=lambda entry: entry[0])}
         baseline_jobs = {name: job for (kind, name), job in jobs.items() if kind == "baseline"}
         mutant_jobs = {name: job for (kind, name), job in jobs.items() if kind == "mutant"}
         baseline = {test: job.result() for test, job in baseline_jobs.items()}
         mutant_outcomes = {row_id: job.result() for row_id, job in mutant_jobs.items()}
+    for suite, job in compiles.items():
+        if job.result() != "built":
+            log = compile_dir / "test" / suite / "sim.compile.log"
+            print(f"baseline does not compile: {suite} ({job.result()}), see {log}")
+            failed = True
     passing = set()
     for test, (cases, problems, _) in baseline.items():
         if problems or not all(passed for _, passed in cases):
@@ -284,12 +323,14 @@ def main():
         if outcome == "survived" and row.get("waiver"):
             outcome = "waived"
         counts[outcome] = counts.get(outcome, 0) + 1
-        failed |= outcome not in ("killed", "proved", "waived", "no-build", "gone")
+        failed |= outcome not in PASSING + (PRUNED if args.prune else ())
         judged_by = f"proof, {PROOF_SCRIPT}" if is_proved(row) else test_of(row)
         print(f"{row['id']}  {row['unit']:7} {row['kind']:7} {outcome:10} {judged_by:50} {row['file']}:{row['line']}")
     print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
     if counts.get("proved"):
         print(f"the {counts['proved']} proved rows were not simulated, make formal runs their proofs")
+    if not args.prune and any(outcome in PRUNED for outcome in outcomes.values()):
+        print("rows that do not build or whose line is gone fail the run, --prune drops them from the table")
     waived = [row["id"] for row in read_table(args.table) if row.get("waiver") and not row["waiver"].startswith(PROVED)]
     if len(waived) > MAX_WAIVED:
         print(f"{len(waived)} rows waived, more than {MAX_WAIVED}: {' '.join(waived)}")
