@@ -21,6 +21,8 @@ TREE = ["Makefile", "tools", "syn", "rtl", "dv", "formal"]
 PROVED = "proved equivalent"
 PROOF_SCRIPT = Path("formal/mutants/prove.py")
 MAX_WAIVED = 2
+# A simulator ended by SIGKILL was stopped from outside (out of memory, or the last resort of a time limit)
+KILLED_EXIT = 128 + signal.SIGKILL
 PASSING = ("killed", "proved", "waived")
 # These pass only where --prune drops their rows from the table
 PRUNED = ("no-build", "gone")
@@ -212,7 +214,13 @@ def run_mutant(row, work, timeout, compile_seconds):
     tests, problems, exit_code = run_test(tree, test_of(row), timeout)
     if exit_code in (TIMEOUT_EXIT, CPU_LIMIT_EXIT):
         return "timeout"
-    if any(not passed for _, passed in tests) or any(problem.startswith("simulator exit") for problem in problems):
+    if any(not passed for _, passed in tests):
+        return "killed"
+
+    # An assertion in the design ends the simulator with an error exit, but a SIGKILL comes from outside
+    if exit_code == KILLED_EXIT:
+        return "error"
+    if any(problem.startswith("simulator exit") for problem in problems):
         return "killed"
     return "error" if problems else "survived"
 
