@@ -23,7 +23,7 @@ PROOF_SCRIPT = Path("formal/mutants/prove.py")
 MAX_WAIVED = 2
 # A simulator ended by SIGKILL was stopped from outside (out of memory, or the last resort of a time limit)
 KILLED_EXIT = 128 + signal.SIGKILL
-PASSING = ("killed", "proved", "waived")
+PASSING = ("killed", "by proof", "waived")
 # These pass only where --prune drops their rows from the table
 PRUNED = ("no-build", "gone")
 # Seconds between looks at the runner's own slot while a thread waits for a token
@@ -256,8 +256,8 @@ def main():
     simulated = [row for row in rows if not is_proved(row) and row["test"] != "-"]
     proved = [row for row in rows if is_proved(row)]
     slots = Slots()
-    print(f"{len(simulated)} rows simulated, {len(proved)} judged from their proofs in {PROOF_SCRIPT} "
-          f"(make formal) without simulation")
+    print(f"{len(simulated)} rows simulated, {len(proved)} judged by proof in make formal ({PROOF_SCRIPT}), "
+          f"not here")
     print(f"job slots: {slots.kind}, at most {args.jobs} runs at once")
 
     # Every test must pass on the unchanged tree, or a kill means nothing. A row with a filter runs the one case
@@ -319,7 +319,7 @@ def main():
 
     outcomes = {row["id"]: mutant_outcomes[row["id"]] for row in simulated if test_of(row) in passing}
     for row in proved:
-        outcomes[row["id"]] = "gone" if locate(row) is None else "proved" if row["id"] in proofs else "no proof"
+        outcomes[row["id"]] = "gone" if locate(row) is None else "by proof" if row["id"] in proofs else "no proof"
     for row in rows:
         if row["id"] not in outcomes:
             outcomes[row["id"]] = "gone" if locate(row) is None else "no test" if row["test"] == "-" else "baseline"
@@ -332,11 +332,12 @@ def main():
             outcome = "waived"
         counts[outcome] = counts.get(outcome, 0) + 1
         failed |= outcome not in PASSING + (PRUNED if args.prune else ())
-        judged_by = f"proof, {PROOF_SCRIPT}" if is_proved(row) else test_of(row)
+        judged_by = f"make formal, {PROOF_SCRIPT}" if is_proved(row) else test_of(row)
         print(f"{row['id']}  {row['unit']:7} {row['kind']:7} {outcome:10} {judged_by:50} {row['file']}:{row['line']}")
     print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items())))
-    if counts.get("proved"):
-        print(f"the {counts['proved']} proved rows were not simulated, make formal runs their proofs")
+    if counts.get("by proof"):
+        print(f"{counts['by proof']} by proof: not simulated and not proved here, make formal proves these rows and "
+              f"fails on a failed, missing or undecided proof")
     if not args.prune and any(outcome in PRUNED for outcome in outcomes.values()):
         print("rows that do not build or whose line is gone fail the run, --prune drops them from the table")
     waived = [row["id"] for row in read_table(args.table) if row.get("waiver") and not row["waiver"].startswith(PROVED)]
