@@ -139,10 +139,11 @@ pnr:
 
 # Formal proofs of the units at reduced size, reachability of their cover points, and the
 # equivalence proofs of surviving mutants. Each proof is a job on one core, the longest first, and any
-# that fails or stays undecided fails the target.
+# that fails, stays undecided or runs past FORMAL_TIMEOUT wall-clock seconds fails the target.
 
 .PHONY: formal formal-proofs
 
+FORMAL_TIMEOUT ?= 3600
 FORMAL_PROOFS := gi_phc gi_parse_queue gi_rtc gi_egress gi_trk gi_patch
 FORMAL_MUTANTS := $(shell awk -F'\t' '$$9 ~ /^proved equivalent/ { print $$1 }' dv/mutants/mutants.tsv)
 # The equivalence of M026 takes longer than any other proof
@@ -153,33 +154,47 @@ FORMAL_RESULTS := $(patsubst %,$(BUILD_DIR)/formal/mutants/%.result,$(FORMAL_FIR
 
 formal:
 	@mkdir -p $(BUILD_DIR)/formal/mutants
-	@rm -f $(BUILD_DIR)/formal/*.result $(BUILD_DIR)/formal/mutants/*.result
+	@rm -f $(BUILD_DIR)/formal/*.result $(BUILD_DIR)/formal/*.log $(BUILD_DIR)/formal/mutants/*.result \
+	  $(BUILD_DIR)/formal/mutants/*.log
 	@$(MAKE) --no-print-directory -k $(POOL_JOBS) formal-proofs || true
 	@status=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  read result seconds < $(BUILD_DIR)/formal/$$proof.result || result=1; \
-	  grep -E '\] DONE|failed assertion|unreached cover' $(BUILD_DIR)/formal/$$proof.log | sed 's/^SBY [0-9:]* //'; \
+	  grep -E '\] DONE|failed assertion|unreached cover|timed out' $(BUILD_DIR)/formal/$$proof.log | \
+	    sed 's/^SBY [0-9:]* //'; \
 	  echo "formal $$proof: $$([ "$$result" = 0 ] && echo passed || echo FAILED) in $$seconds s"; \
 	  [ "$$result" = 0 ] || status=1; \
 	done; \
 	for row in $(FORMAL_MUTANTS); do \
 	  cat $(BUILD_DIR)/formal/mutants/$$row.log; \
-	  read result < $(BUILD_DIR)/formal/mutants/$$row.result || result=1; \
+	  read result seconds < $(BUILD_DIR)/formal/mutants/$$row.result || result=1; \
 	  [ "$$result" = 0 ] || status=1; \
 	done; \
 	exit $$status
 
 formal-proofs: $(FORMAL_RESULTS)
 
+# The limit ends the proof's whole process group. Its exit is 124, or 137 where the proof outlived the grace
+# period and was killed.
+formal_limit = timeout --kill-after=60 $(FORMAL_TIMEOUT)
+formal_timed_out = if [ $$code = 124 ] || { [ $$code = 137 ] && [ $$seconds -ge $(FORMAL_TIMEOUT) ]; }; then \
+  echo "$(1) timed out after $$seconds s, the limit is $(FORMAL_TIMEOUT) s" >> $(2); fi
+
 $(BUILD_DIR)/formal/%.result: FORCE
 	@start=$$(date +%s); \
-	(cd formal && TMPDIR=/tmp sby -f --prefix $(abspath $(BUILD_DIR))/formal/$* $*.sby) > $(BUILD_DIR)/formal/$*.log 2>&1; \
-	echo "$$? $$(( $$(date +%s) - start ))" > $@
+	(cd formal && TMPDIR=/tmp $(formal_limit) sby -f --prefix $(abspath $(BUILD_DIR))/formal/$* $*.sby) \
+	  > $(BUILD_DIR)/formal/$*.log 2>&1; \
+	code=$$?; seconds=$$(( $$(date +%s) - start )); \
+	$(call formal_timed_out,$*,$(BUILD_DIR)/formal/$*.log); \
+	echo "$$code $$seconds" > $@
 
 $(BUILD_DIR)/formal/mutants/%.result: FORCE
-	@$(PYTHON) formal/mutants/prove.py --ids $* --work $(abspath $(BUILD_DIR))/formal/mutants \
+	@start=$$(date +%s); \
+	$(formal_limit) $(PYTHON) formal/mutants/prove.py --ids $* --work $(abspath $(BUILD_DIR))/formal/mutants \
 	  > $(BUILD_DIR)/formal/mutants/$*.log 2>&1; \
-	echo $$? > $@
+	code=$$?; seconds=$$(( $$(date +%s) - start )); \
+	$(call formal_timed_out,$*,$(BUILD_DIR)/formal/mutants/$*.log); \
+	echo "$$code $$seconds" > $@
 
 # Test suites, each module a run of its own on every simulator
 
