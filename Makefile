@@ -32,9 +32,10 @@ include tools/gates.mk
 include tools/pnr.mk
 
 # Every step runs, so one report shows everything that fails. All steps share one pool of JOBS job slots, so that
-# the machine is never oversubscribed and a long run is not slowed down by more jobs than cores. The test step
-# asks for its slots first, the proofs and the mutants fill the rest. Each step's output goes to its own log, shown
-# in a fixed order once all are done.
+# the machine is never oversubscribed and a long run is not slowed down by more jobs than cores. The steps start
+# together (coverage once the test step is done), each on a slot of its own, and their jobs then take the other
+# slots as these free up, whichever step asks. Each step's output goes to its own log, shown in a fixed order once
+# all are done.
 CI_STEPS := lint test coverage elab formal mutants probes
 CI_POOL_ORDER := test formal mutants probes lint elab coverage
 CI_DIR := $(BUILD_DIR)/ci
