@@ -15,3 +15,11 @@ def read_bits(handle):
         return int(text, 2), text
     except ValueError:
         return None, text
+
+
+def read_named(dut, handles, name):
+    """read_bits of a signal of the top level by name, with its handle kept in handles after the first read."""
+    handle = handles.get(name)
+    if handle is None:
+        handle = handles[name] = getattr(dut, name)
+    return read_bits(handle)

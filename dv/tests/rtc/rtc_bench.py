@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 import cover
 from correction import Kind, Result, correct, exact_total, residence, to_signed
 from structs import pack, unpack
-from signals import read_bits
+from signals import read_named
 
 NUM_PORTS = 8
 LATENCY = 8
@@ -244,10 +244,7 @@ class RtcBench:
         self.dirty = False
 
     def _read(self, name):
-        handle = self.signals.get(name)
-        if handle is None:
-            handle = self.signals[name] = getattr(self.dut, name)
-        value, text = read_bits(handle)
+        value, text = read_named(self.dut, self.signals, name)
         if value is None:
             self._fault(f"{name} is {text} in cycle {self.cycle}")
         return value

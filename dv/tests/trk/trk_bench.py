@@ -21,7 +21,7 @@ from tracker import (
     Tracker,
 )
 from structs import pack, unpack
-from signals import read_bits
+from signals import read_named
 
 CLOCK_NS = 10
 DETAIL_LIMIT = 30
@@ -394,10 +394,7 @@ class TrkBench:
         return False
 
     def _read(self, name):
-        handle = self.signals.get(name)
-        if handle is None:
-            handle = self.signals[name] = getattr(self.dut, name)
-        value, text = read_bits(handle)
+        value, text = read_named(self.dut, self.signals, name)
         if value is None:
             self.fault(f"cycle {self.cycle}: {name} is {text}")
         return value
