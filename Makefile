@@ -161,7 +161,7 @@ formal:
 	@status=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  read result seconds < $(BUILD_DIR)/formal/$$proof.result || result=1; \
-	  grep -E '\] DONE|failed assertion|unreached cover|timed out' $(BUILD_DIR)/formal/$$proof.log | \
+	  grep -E '\] DONE|failed assertion|unreached cover|timed out after' $(BUILD_DIR)/formal/$$proof.log | \
 	    sed 's/^SBY [0-9:]* //'; \
 	  echo "formal $$proof: $$([ "$$result" = 0 ] && echo passed || echo FAILED) in $$seconds s"; \
 	  [ "$$result" = 0 ] || status=1; \
