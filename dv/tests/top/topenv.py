@@ -61,11 +61,6 @@ def resolved(handle):
     return read_bits(handle)[0]
 
 
-def binstr(handle):
-    """Value of a handle as a binary string, MSB first, with any X or Z as a letter."""
-    return read_text(handle)
-
-
 def subns_draw(rng):
     """A function of no arguments that returns rng.randint(0, SUBNS_MAX)."""
     # randint(0, SUBNS_MAX) of a plain Random returns _randbelow(SUBNS_MAX + 1), so a seed keeps its stimulus at a
@@ -384,9 +379,9 @@ class MacTx:
             if grant is None:
                 env.error(f"port {port} cycle {n}: beat in a slot that was not granted")
             if data is None:
-                data = binstr(self.tdata)
-                keep = binstr(self.tkeep)
-                last = binstr(self.tlast)
+                data = read_text(self.tdata)
+                keep = read_text(self.tkeep)
+                last = read_text(self.tlast)
             beat_keep = bits(keep, 8 * port, 8)
             beat_data = bits(data, 64 * port, 64)
             beat_last = bits(last, port, 1)
