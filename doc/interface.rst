@@ -259,7 +259,8 @@ Ptp. For any other class only ``cls``, ``port`` and ``action`` (Forward) are spe
    * - ``port``
      - ingress port
    * - ``stamp_valid``, ``stamp``
-     - 1 and ``T_in``, or 0 when the tag was too old (``stamp`` is then unspecified)
+     - 1 and ``T_in``, or 0 when the tag was too old, and ``stamp`` is then formed as ``T_in`` with ``a`` taken
+       modulo 16
    * - ``cf_in``
      - correctionField of the frame
    * - ``rr``
@@ -446,6 +447,12 @@ The port cannot tell which open residence write belongs to a Follow_Up copy's ow
 them, its own Sync's write among them. A copy whose Sync never reached port ``j`` reads its slot without waiting for
 a write of its own, and the slot, never stamped, drops it.
 
+A Follow_Up copy with a handle has a limited age. When it is handed over in cycle ``a`` and
+``(S(a + RL) - stamp) mod 2^64``, read as a signed value with ``stamp`` from its record, is ``2^40`` (about 16.7 ms) or
+more, or below ``-2^40``, the copy sends nothing to the tracker. It is dropped where it would read its slot, and it is
+discarded for a down link or passes untouched on a header mismatch as any other copy. The fabric therefore cannot hold
+a copy long enough for its handle to meet a later allocation of its entry.
+
 Tracker rules
 ~~~~~~~~~~~~~
 
@@ -490,8 +497,9 @@ allocation, by the limit in force at that time. A limit of 0 turns aging off. A 
 Sync, so an ambiguous entry that was never matched stays live until it ages out. An ambiguous entry that was matched
 before it became ambiguous retires as usual. The number of live entries reads in ``TRK_LIVE``.
 
-A handle names its entry with a 4-bit generation that advances with every allocation of the entry. A handle is
-therefore known to be stale only until its entry has been allocated 16 more times. A two-step Sync whose frame the
+A handle names its entry and one allocation of it, so a stale handle never acts on a later allocation of its entry.
+This holds for every copy the fabric delivers within 2^47 ns (about 39 hours) of its ingress stamp, beyond which the
+stamps wrap. A two-step Sync whose frame the
 ingress FIFO cuts may still take an entry, which then ages out. A second residence written to one slot is not
 defined, because every Sync copy leaves a port once.
 
@@ -589,7 +597,8 @@ The engine builds its Pdelay frames itself, with a correct FCS, and sends each o
 frame. They carry no VLAN tag. Over Layer 2 the destination is 01-80-C2-00-00-0E and the EtherType 0x88F7. Over UDP
 the destination is 01-00-5E-00-00-6B, followed by an IPv4 header (0x45, DSCP 0, total length, identification 0,
 flags and fragment offset 0, TTL 1, protocol 17, header checksum, source ``IPV4_ADDR``, destination 224.0.0.107) and
-a UDP header (ports 319 to 319, length, checksum 0). The source address is ``MAC_ADDR(p)``. A request goes out in
+a UDP header (source and destination port 319 for Pdelay_Req and Pdelay_Resp and 320 for Pdelay_Resp_Follow_Up,
+length, checksum 0). The source address is ``MAC_ADDR(p)``. A request goes out in
 the transport of ``PDLY_CFG.udp``, and a response in the transport of the request it answers.
 
 The PTP header of a generated message has transportSpecific 0, versionPTP 2, messageLength 54, domainNumber 0 for a
