@@ -174,6 +174,10 @@ ingress FRT stamp of port ``p`` is::
 For example, a tag of cycle 7 and offset 256 (1 ns) seen in cycle 10, with no calibration, gives
 ``T_in = S(7) + 65536``.
 
+The PHC stamp, which the servo takes as ``t2``, is formed as ``T_in`` is: the published PHC time of cycle ``n - a`` in
+2^-16 ns, plus ``s * 2^8``, minus ``RX_LATENCY(p)``, plus ``ASYMMETRY(p)``, carried into the seconds, with the epoch of
+cycle ``n - a``.
+
 The receive latency is the delay from the wire to the MAC's reference plane and is subtracted. The asymmetry register
 holds the correction for an asymmetric link (minus the delayAsymmetry of IEEE 1588). It enters the stamps used for
 residences and for the servo offset, but not the stamps used as t2 and t4 of a peer-delay exchange, because the
@@ -299,8 +303,8 @@ Every beat of a frame but the last carries all 8 bytes, because the engine count
 The metadata is the frame's ingress record as the engine sent it, with the destination mask. Within a frame the fabric
 must present a beat in every cycle in which ``fab_tx_tready`` is high, from the first beat to the last, because the MAC
 cannot pause a frame on the wire. A missing beat is a protocol violation. The engine then counts ``tx_fabric_underrun``
-and poisons the frame, and its assertions flag the violation in simulation. The MAC sees a hole in the frame: the
-granted slot of the missing beat, or of the beat before it, stays empty. Such a frame may leave with its correctionField already rewritten, and may then
+and poisons the frame, and its assertions flag the violation in simulation. The granted slot of the missing beat, or of
+the beat before it, stays empty, unless the engine already holds the late beat ahead of that slot. Such a frame may leave with its correctionField already rewritten, and may then
 also advance ``tx_corrected``, because the beats ahead of the gap have left before it is seen.
 
 A first beat without ``fab_tx_meta_valid`` (other than after reset, where such beats are ignored) passes its frame
@@ -335,8 +339,9 @@ whose frame was cut by the fabric 12 bytes into the PTP header passes untouched,
 changed to 300 is corrected.
 
 While the synchronized ``link_up[p]`` is low, frames for port ``p`` are taken from the fabric at one beat per cycle and
-discarded. A frame is decided once and is then sent or discarded whole, and each discarded frame advances
-``tx_link_down_discard``. Frames the engine generates itself are sent, discarded and counted in ``tx_launched`` and
+discarded. A frame is decided once and is then sent or discarded whole. A discarded frame advances
+``tx_link_down_discard``, and also ``tx_metadata_missing`` when it came without metadata, and no other transmit
+counter. Frames the engine generates itself are sent, discarded and counted in ``tx_launched`` and
 ``tx_link_down_discard`` by the same rules.
 
 ``link_up`` passes a two-stage synchronizer, so a change of ``link_up[p]`` first present in cycle ``k`` takes effect in
@@ -378,10 +383,29 @@ crossing time is at or after the end of the previous frame plus 20 bytes of gap 
    ``T_cross(next) >= T_cross(prev) + (bytes(prev) + 20) * 0.32 ns``
 
 where ``T_cross`` of a slot ``u`` is the start of cycle ``u`` plus its offset ``o``, and ``bytes`` counts the whole
-frame with its FCS. The engine's arithmetic rounds toward a later start, by less than 1 ns over a maximum-size frame,
-so a start may come one slot later than the rule alone allows. A frame starts in the first slot granted in cycle
-``a + 1`` or later that meets the rule (``a`` as under "Egress stream and metadata"), or, by that rounding, in a
-later granted slot whose crossing time is less than 1 ns past the earliest one the rule allows. Within a frame, the engine presents a beat in every granted slot.
+frame with its FCS. The engine's arithmetic rounds toward a later start, by less than 1 ns over a maximum-size frame. A
+frame starts in the first slot granted in cycle ``a + 1`` or later that meets the rule (``a`` as under "Egress stream
+and metadata"). A granted slot whose crossing time is less than 1 ns past the end the rule gives may be skipped, and
+the frame then starts in the next granted slot. Within a frame, the engine presents a beat in every granted slot.
+
+Two kinds of frame have a later earliest slot:
+
+* A frame that needs a correction result (a one-step correction, a two-step Sync or Pdelay_Resp with a handle, or a
+  generated one-step Pdelay_Resp) starts no earlier than in the slot granted 8 cycles after that of the previous such
+  frame of its port. Only a frame shorter than 64 bytes makes this bind.
+* A Follow_Up copy with a handle starts no earlier than in the slot granted in cycle ``s + 6``, where ``s`` is the
+  cycle in which it sends its slot read. That is the first cycle that is at least ``h + 2``, in which no residence
+  write of the port is open, and which follows the cycle in which the frame ahead of it on the port has left. Here
+  ``h`` is the cycle in which the fabric hands over the beat that holds the fourth byte after the copy's PTP header.
+  A residence write opens when a two-step Sync or Pdelay_Resp copy with a handle starts, and it is closed from cycle
+  ``M - 5``, where ``M`` is the cycle of the copy's last beat on ``mac_tx`` (at the latest from ``M - 1`` for a copy
+  shorter than 64 bytes). A frame that is sent has left ``RL - 1`` cycles before its last beat is on ``mac_tx``. A
+  frame of ``n`` beats that is discarded or dropped has left in the later of the cycle ``d + n - 1``, with ``d`` the
+  cycle in which it was decided (see "Counter timing"), and the cycle after its last beat was handed over.
+
+For example, with no other traffic, a Follow_Up copy over UDP without VLAN tags that the fabric hands over in cycle
+1,846 and then one beat a cycle has ``h = 1,855`` and sends its read in cycle 1,857, so its first slot is the one
+granted in cycle 1,863, which is slot 1,882.
 
 The egress FRT stamp of a frame placed in slot ``u`` with offset ``o`` on port ``p`` is::
 
@@ -401,7 +425,7 @@ Otherwise the new correctionField is::
 
    CF_out = sat64( RHE( CF_in + R * rr / 2^40 + LD ) )
 
-where ``LD`` is the record's ``link_delay``, ``RHE`` rounds the exact rational value to the nearest integer with ties
+where ``CF_in`` is the record's ``cf_in``, ``LD`` the record's ``link_delay``, ``RHE`` rounds the exact rational value to the nearest integer with ties
 to the even integer, and ``sat64`` clamps to ``[-2^63, 2^63 - 1]``. The sum is exact up to the single rounding. For
 example, ``R = 1,000,000`` and ``rr = 2^40 + 2^19`` (ratio ``1 + 2^-21``) give ``R * rr / 2^40 = 1,000,000.476837...``,
 so with ``CF_in = 0`` and ``LD = 0`` the result is 1,000,000. A product of exactly ``x.5`` rounds to the even neighbour.
@@ -436,7 +460,7 @@ Follow_Up copy with a handle waits until no residence write of port ``j`` is ope
 
    CF_out = sat64( CF_in + residence + LD )
 
-where ``CF_in`` and ``LD`` are the Follow_Up's own correctionField and record ``link_delay``. A slot that was never
+where ``CF_in`` and ``LD`` are the ``cf_in`` and ``link_delay`` of the Follow_Up's own record. A slot that was never
 stamped, or was already read, drops the copy. Every dropped Follow_Up copy advances ``tx_follow_up_dropped``. A
 Follow_Up copy that saturates advances ``tx_saturated``, and every updated copy advances ``tx_corrected``. A Follow_Up
 copy whose headers disagree with its metadata passes untouched and advances ``tx_header_mismatch``. The fabric keeps
@@ -444,7 +468,9 @@ each domain's Syncs and Follow_Ups in ingress order on every egress port, so a F
 ``j`` after the Sync copy it belongs to.
 
 The port cannot tell which open residence write belongs to a Follow_Up copy's own Sync, so the copy waits for all of
-them, its own Sync's write among them. A copy whose Sync never reached port ``j`` reads its slot without waiting for
+them, its own Sync's write among them. It takes its headers up to the fourth byte after the PTP header, waits for
+those writes, reads its slot and sums its correction before it may start, as the start rule under "Transmit stream
+and egress stamp" states. A copy whose Sync never reached port ``j`` reads its slot without waiting for
 a write of its own, and the slot, never stamped, drops it.
 
 A Follow_Up copy with a handle has a limited age. When it is handed over in cycle ``a`` and
@@ -503,8 +529,8 @@ stamps wrap. A two-step Sync whose frame the
 ingress FIFO cuts may still take an entry, which then ages out. A second residence written to one slot is not
 defined, because every Sync copy leaves a port once.
 
-A frame for a down link is discarded and counts ``tx_link_down_discard`` whatever else applies to it, and a two-step
-Sync copy or a Follow_Up copy whose headers disagree with its metadata counts ``tx_header_mismatch``.
+A frame for a down link is discarded and counts as under "Egress stream and metadata" whatever else applies to it, and
+a two-step Sync copy or a Follow_Up copy whose headers disagree with its metadata counts ``tx_header_mismatch``.
 
 Tracker unit interface
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -552,7 +578,7 @@ cycle ``w`` is in force from cycle ``w + 1``, so it reaches the published time f
 nanoseconds stay below 10^9, and the carry goes into the seconds.
 
 A write of ``N`` to ``PHC_SLEW_CYCLES`` in access cycle ``w`` adds ``PHC_SLEW_WORD`` (signed, 2^-32 ns) to the
-increment in cycles ``w + 1`` to ``w + N``. A new write replaces a running slew, and a write of 0 stops it. Reading
+increment in cycles ``w + 1`` to ``w + N``, the word that ``PHC_SLEW_WORD`` holds in access cycle ``w``. A new write replaces a running slew, and a write of 0 stops it. Reading
 ``PHC_SLEW_CYCLES`` in access cycle ``r`` returns the number of cycles from ``r`` on in which the word is still added
 (``w + N - r + 1`` while the slew runs, then 0).
 
@@ -612,7 +638,8 @@ Responder
 
 A Pdelay_Req of class Ptp or UnknownDomain with a stamp, received on a p2p port, is answered on the same port with a
 Pdelay_Resp carrying the request's sequenceId and domainNumber and, as requestingPortIdentity, the request's
-sourcePortIdentity. ``PORT_MODE.two_step_responder`` selects the form:
+sourcePortIdentity. ``PORT_MODE.two_step_responder`` selects the form, as it is in force when the port starts to
+answer the request:
 
 * One-step (the default): twoStepFlag 0, requestReceiptTimestamp 0, and the correctionField
   ``sat64(CF_req + t3 - t2)``, where ``CF_req`` is the request's correctionField. This is a turnaround request to the
@@ -624,18 +651,31 @@ sourcePortIdentity. ``PORT_MODE.two_step_responder`` selects the form:
   2^64). A
   Pdelay_Resp discarded for a down link gets no Pdelay_Resp_Follow_Up.
 
-A request that arrives while the port still answers an earlier one waits, and the port holds up to two. A further
-request is not answered and advances ``pdly_discarded``. Every Pdelay_Resp that leaves advances ``pdly_resp_sent``.
+A request that arrives while the port still answers an earlier one waits. The port holds two requests, the one it is
+answering included. A request whose record arrives in cycle ``L + E`` (see "Timing") finds room when fewer than two
+are held in that cycle, or when that cycle is ``F - 1`` of the last frame the port sends for its oldest request: the
+Pdelay_Resp, or with the two-step responder the Pdelay_Resp_Follow_Up (or the Pdelay_Resp when it was discarded for
+a down link). A request that finds no room is not answered and advances ``pdly_discarded``. Every Pdelay_Resp that
+leaves advances ``pdly_resp_sent``. A one-step Pdelay_Resp counts in ``tx_corrected``, ``tx_saturated`` and
+``tx_poisoned`` as a one-step correction does.
 
 Requester
 ~~~~~~~~~
 
 A port with ``PDLY_CFG.enable`` sends a Pdelay_Req every ``PDLY_INTERVAL`` cycles, the first one ``PDLY_INTERVAL``
 cycles after the enable is written, and counts each that leaves in ``pdly_req_sent``. An interval of 0 sends no
-requests. The exchange of a request is open until its response is complete or ``PDLY_TIMEOUT`` cycles have passed
-since the request left, counted from ``RL`` cycles before its first beat reaches the MAC; a timeout advances
-``pdly_timeouts``. Sending a new request, or clearing ``PDLY_CFG.enable`` or ``PORT_MODE.p2p``, closes the open
-exchange, and a response that arrives later is discarded. Only the first Pdelay_Resp of an exchange counts.
+requests. Let ``g`` be the cycle in which the request's first slot was granted. Its exchange opens in cycle ``g + 3``
+and stays open until its response is complete or the timeout closes it. A completion (in cycle ``L + E``) up to cycle
+``g + PDLY_TIMEOUT + 1`` counts. Otherwise the timeout advances ``pdly_timeouts`` in that cycle, and the exchange is
+closed from cycle ``g + PDLY_TIMEOUT + 2`` (for a ``PDLY_TIMEOUT`` of 2 or more). A new request that leaves closes the
+open exchange from cycle ``g' + 3``, with ``g'`` the grant cycle of its own first slot. A write that clears
+``PORT_MODE.p2p`` in access cycle ``w`` closes it from cycle ``w + 1``, and one that clears ``PDLY_CFG.enable`` from
+cycle ``w + 2``. A response that arrives once the exchange is closed is discarded. Only the first Pdelay_Resp of an
+exchange counts.
+
+A Pdelay_Req that the port has started to build when ``PDLY_CFG.enable`` is cleared may still leave, also after a new
+enable, and it advances ``pdly_req_sent``. It opens an exchange only when the requester is enabled in cycles ``g + 1``
+and ``g + 2``. Otherwise it opens none, and its answers are discarded.
 
 A Pdelay_Resp belongs to the open exchange when it arrives on the port with a stamp, carries the request's sequenceId
 and has the requestingPortIdentity ``CLOCK_ID``, ``p + 1``. With twoStepFlag 0 it completes the exchange. With
@@ -663,8 +703,9 @@ completed two-step exchange whose ``t3`` is not zero takes part, with the respon
 
    nRR = floor( (t3c - t3a) * 2^40 / (t4 - t4a) )
 
-and becomes the next anchor. A ratio outside ``[2^39, 3 * 2^39)`` is discarded and advances ``pdly_discarded``. An
-exchange whose responder sourcePortIdentity differs from the anchor's restarts the window with itself as the anchor.
+and becomes the next anchor. The size in force when the engine takes each exchange decides whether it ends the window.
+Disabling and enabling the requester keeps the anchor and the count. A ratio outside ``[2^39, 3 * 2^39)`` is
+discarded and advances ``pdly_discarded``. An exchange whose responder sourcePortIdentity differs from the anchor's restarts the window with itself as the anchor.
 Until a ratio is measured, ``nRR`` is exactly 1.0 (2^40). The new ``nRR`` applies to samples of later exchanges. The
 meanLinkDelay, its valid bit and ``nRR`` read in ``MEAN_LINK_DELAY`` and ``NRR``.
 
@@ -694,8 +735,8 @@ A port starts a frame in the first cycle in which its builder is free and the fr
   Nothing else starts in between.
 * A Pdelay_Req is due in cycle ``w + 2 + k * PDLY_INTERVAL`` (``k = 1, 2, ...``) after the enable is written in access
   cycle ``w``. It does not start while the responder splits a stamp, so that a response and its follow-up are never
-  held up by a request, but it takes precedence in the cycle between two responses. A request that is still waiting
-  when the next one falls due is sent once.
+  held up by a request, but it takes precedence in the cycle between two responses. A due request merges only with one
+  that the builder has not started. One already started is sent, and the next follows it.
 
 When nothing else is in the way, a one-step Pdelay_Resp is therefore ready to go in cycle ``L + E + 5`` of its
 request, a two-step one in ``L + E + 41``, a Pdelay_Resp_Follow_Up 39 cycles after ``F`` of its Pdelay_Resp, which is
@@ -708,10 +749,14 @@ of the port's own goes between the two responses.
 
 Completed exchanges go to one arithmetic engine that all ports share. A port holds one completed exchange for it, and
 the engine takes one exchange at a time, the ports in round-robin order, from the cycle after the exchange completed.
-A job takes 63 cycles from one take to the next, or 143 when the exchange ends a neighborRateRatio window and a ratio
-is computed, and 2 cycles less when the sample is the first after reset or after the requester is enabled, or is
-discarded. ``MEAN_LINK_DELAY`` reads the new meanLinkDelay from 62 cycles after the take (60 for a first sample), and
-``NRR`` reads a new ratio from 143 cycles after it (141 for a first or discarded sample). An exchange waits at most
+A job takes 63 cycles from one take to the next. When the exchange ends a neighborRateRatio window, the job takes 143
+cycles when the ratio is divided out, 101 when the quotient is 4 or more, and 99 when ``t3c - t3a`` is negative or
+2^65 or more, or its seconds differ by an amount outside ``[-2^19, 2^19)``. Each length is 2 cycles less when the
+sample is the first after reset or after the requester is enabled, or is discarded. ``MEAN_LINK_DELAY`` reads the new
+meanLinkDelay from 62 cycles after the take (60 for a first sample). A job of length ``J`` that ends a window decides
+the ratio in its last cycle: ``NRR`` reads a new ratio from cycle ``G + J``, with ``G`` the take, and a discarded
+ratio (out of range, 4 or more, or not divided) leaves ``NRR`` as it was and advances ``pdly_discarded`` from cycle
+``G + J + 3``. An exchange waits at most
 for the job in progress and one job of every other port, so it is taken at most 8 * 143 = 1,144 cycles after it
 completed. ``MEAN_LINK_DELAY`` reads its result at most 1,206 cycles and ``NRR`` at most 1,287 cycles after cycle
 ``L + E`` of its last message. For example, when all eight ports complete exchanges that end ratio windows in one
@@ -734,8 +779,8 @@ steers the PHC.
 A Sync or Follow_Up takes part when it is received on the upstream port of a valid domain entry, with class Ptp, that
 domain's index and a stamp. A one-step Sync forms a pair by itself with ``t1 = originTimestamp + CF_sync``. A
 two-step Sync is held until a Follow_Up with its sequenceId and sourcePortIdentity arrives, which forms the pair
-with ``t1 = preciseOriginTimestamp + CF_sync + CF_follow_up``. A domain holds one two-step Sync, and a newer Sync
-replaces it. A Follow_Up that matches no held Sync is ignored. Timestamps are read as under peer delay, so ``t1`` is
+with ``t1 = preciseOriginTimestamp + CF_sync + CF_follow_up``. A domain holds one two-step Sync, and a newer two-step
+Sync replaces it (a one-step Sync leaves it). A Follow_Up that matches no held Sync is ignored. Timestamps are read as under peer delay, so ``t1`` is
 in 2^-16 ns. The pair's receive stamps are those of its Sync: the FRT stamp ``T_in`` without the asymmetry for the
 rate ratio, and the PHC stamp, which includes the asymmetry, for the offset.
 
@@ -787,9 +832,10 @@ start of the loop (reset, enable, a step commanded by the servo, or any other ch
 disabled. ``SERVO_OFFSET`` reads the offset of the last pair that passed the epoch rule, saturated to the signed
 32-bit range in 2^-16 ns, and ``SERVO_FREQ`` reads ``y``.
 
-Each domain queues up to two pairs for the arithmetic, which takes a few hundred cycles per pair at most. No pair is
-lost while each domain's pairs are at least 1,400 cycles apart. A pair that finds its domain's queue full is lost
-and advances ``servo_evt_overflow``.
+Each domain queues up to two pairs for the arithmetic, which takes a few hundred cycles per pair at most. A pair is
+formed in cycle ``L + E`` of its last message (see "Timing") and finds room when fewer than two pairs of its domain
+wait in that cycle. A pair taken in that cycle no longer counts. No pair is lost while each domain's pairs are at
+least 1,400 cycles apart. A pair that finds its domain's queue full is lost and advances ``servo_evt_overflow``.
 
 Timing
 ~~~~~~
@@ -813,9 +859,20 @@ Sync whose last beat is in cycle 1,000 on a port that started it on lane 0, with
 sample before it and no rate window ending, sets the word in force from cycle 1,141, and the PHC's published time
 shows it from cycle 1,142 + ``RL``.
 
-A pair taken earlier holds the engine until the cycle in which it can take the next one. A pair of another domain
-holds it for 23 cycles, or 157 when it ends that domain's rate-ratio window (51 with ``t1 - t1a`` not positive), and
-an accepted pair of the slave domain until the cycle in which its frequency word comes into force.
+The servo reads ``SERVO_CFG.enable`` and the slave domain index for a pair in cycle ``g + 22``, or in ``g + 156``
+when the pair ends a rate-ratio window (``g + 50`` with ``t1 - t1a`` not positive), where it also checks the pair's
+epoch and starts to form the offset. A pair that then finds the servo disabled, or another slave domain, gives no
+offset and no sample.
+
+A step that the servo commands for a pair taken in cycle ``g`` enters ``Lead(g + 161 + 36 * c + 134 * r)``, with ``c``
+and ``r`` as above. A step follows the step comparison and no other, so ``c`` is 1 and the step enters
+``Lead(g + 197 + 134 * r)``.
+
+A pair taken earlier holds the engine until the cycle in which it can take the next one. A pair of another domain,
+or a pair of the slave domain that is discarded for its epoch or finds the servo disabled, holds it for 23 cycles. A
+rejected pair of the slave domain holds it for ``44 + 36 * c`` cycles, a pair that makes the servo step for 196
+cycles, and an accepted pair until the cycle in which its frequency word comes into force. A pair that ends a
+rate-ratio window holds the engine 134 cycles longer (28 with ``t1 - t1a`` not positive).
 
 Registers
 ---------
@@ -1334,6 +1391,72 @@ the global counters are unmapped. A counter may advance by more than one in a cy
    * - 14
      - ``servo_evt_overflow``
      - each Sync or Follow_Up record lost because the servo was busy
+
+Counter timing
+~~~~~~~~~~~~~~
+
+A counter shows an event from the cycle below, and its ``INT_STATUS`` bit is set from the same cycle. Events that
+meet on one counter are added in that cycle, except ``pdly_discarded``, which shows the discards of a port one per
+cycle, in the order they came. ``L``, ``E``, ``a``, ``g`` and the take ``G`` of a peer-delay job are as defined under
+the stream rules and under peer delay, and ``g`` of a servo pair is its take.
+
+A frame that is discarded for a down link or dropped is decided in the cycle after the later of its handover ``a`` and
+the cycle in which the frame ahead of it on the port has left (see "Transmit stream and egress stamp"). A Follow_Up
+copy with a handle is decided in cycle ``s + 4`` after its slot read in cycle ``s``, or in ``s`` when it finds the
+link down.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counters
+     - Show the event from
+   * - ``rx_ptp_frames`` to ``rx_stamp_missing``
+     - cycle ``L + E + 2`` of the frame
+   * - ``tx_launched``, ``tx_two_step_unhandled``
+     - 15 cycles before the frame's first beat on ``mac_tx``
+   * - ``tx_metadata_missing``
+     - cycle ``a + 3``
+   * - ``tx_fabric_underrun``
+     - 3 cycles after the first cycle inside a frame that is sent with ``fab_tx_tready`` high and no beat, but not
+       before 15 cycles before the frame's first beat on ``mac_tx``
+   * - ``tx_header_mismatch``
+     - 4 cycles before the frame's beat that shows the disagreement is on ``mac_tx``, at the latest 4 cycles before
+       its last beat
+   * - ``tx_corrected``, ``tx_poisoned``, ``tx_saturated``
+     - the cycle before the frame's last beat on ``mac_tx``
+   * - ``tx_link_down_discard``, ``tx_follow_up_dropped``
+     - 3 cycles after the frame is decided
+   * - ``pdly_req_sent``, ``pdly_resp_sent``
+     - 14 cycles before the frame's first beat on ``mac_tx``
+   * - ``pdly_exchanges``
+     - cycle ``G + 65`` (``G + 63`` for a first sample)
+   * - ``pdly_timeouts``
+     - cycle ``g + PDLY_TIMEOUT + 4``
+   * - ``pdly_discarded``
+     - cycle ``L + E + 3`` of a record the rules discard, ``G + 63`` for a discarded sample, and ``G + J + 3`` for
+       a discarded ratio
+   * - ``pdly_evt_overflow``
+     - cycle ``L + E + 3`` of the exchange's last message
+   * - ``trk_alloc`` to ``trk_lookup_miss``
+     - the cycle of the frame's record on ``fab_rx`` at the latest
+   * - ``trk_stale``, ``trk_retired``
+     - ``M - 1`` for the residence write of a Sync copy with its last beat on ``mac_tx`` in cycle ``M`` (at the latest
+       ``M + 3`` for a copy shorter than 64 bytes), and ``s + 5`` for a Follow_Up copy with its slot read in cycle
+       ``s``
+   * - ``trk_aged``
+     - 3 cycles after the entry ages out
+   * - ``servo_samples``, ``servo_clamped``
+     - 2 cycles after the new frequency word comes into force
+   * - ``servo_outliers``
+     - cycle ``g + 46 + 36 * c + 134 * r``
+   * - ``servo_steps``
+     - cycle ``g + 198 + 134 * r``, one cycle after the step enters ``Lead``
+   * - ``servo_pairs_discarded``
+     - cycle ``g + 25 + 134 * r``
+   * - ``servo_evt_overflow``
+     - cycle ``L + E + 3`` of the message that completes the pair
+
+For a pair that ends a rate-ratio window with ``t1 - t1a`` not positive, ``134 * r`` is 28.
 
 Where requests meet
 -------------------

@@ -204,23 +204,21 @@ case, and a release carries none. The tracker's layout also misses `make pnr` on
   part. Every part still writes its cover points for `make coverage`.
 - Synthesis keeps every module apart for the per-unit figures, while it still optimises across module borders. This
   moved the totals by under 1% against a flat run, and single worst paths by as much as a change of seed does.
-- A Follow_Up copy with a handle starts 14 to 17 cycles after its handover in `top/test_link_flap`, also when its
-  residence was written long before, where the start rule gives the first granted slot after the handover. The
-  specification does not say how long the copy's slot read and update may take, so the scoreboard does not judge
-  these starts, and it lets a fall discard such a copy up to the start of the frame behind it.
-- The ports do not show the cycle in which a Follow_Up copy's slot operation takes effect, so the tracker model places
-  it from the copy's handover on, and an operation on the same entry in that window may count `trk_stale` or not. For a
-  copy that reaches a port its Sync never reached, the specification does not say when it reads its slot.
-  `top/test_stale_handle` takes the read to come within 200 cycles of the handover and checks `trk_stale` exactly.
+- The scoreboard does not judge the start slot of a Follow_Up copy with a handle against the earliest slot that the
+  start rule of the specification gives it, and it lets a fall discard such a copy up to the start of the frame
+  behind it.
+- The tracker model places a Follow_Up copy's slot operation anywhere from the copy's handover on, not in the cycle of
+  its slot read that the start rule gives, so an operation on the same entry in that window may count `trk_stale` in
+  the model or not. `top/test_stale_handle` takes the read to come within 200 cycles of the handover and checks
+  `trk_stale` exactly.
 - The peer-delay model infers a generated frame discarded for a down link from the frame that does not come, when the
   link was down between the request's record (or the request's due cycle) and the next generated frame of the port.
   The outcome by the cycle in which the engine takes the frame is checked only in `top/test_link_flap.pdelay_resp`,
   from the peer-delay timing of the specification.
-- A Pdelay_Req that falls due before `PDLY_CFG.enable` is cleared can leave after it, and the engine discards its
-  answers. The specification does not say so, and the model takes it that way.
 - The peer-delay model takes a response when its first beat arrives, and takes the completion back when a clear of
-  `PDLY_CFG.enable` or `PORT_MODE.p2p`, or a new request, closes the exchange before cycle L + E. A write closes it
-  from the cycle after its access cycle, which the specification does not state.
+  `PDLY_CFG.enable` or `PORT_MODE.p2p`, or a new request, closes the exchange before cycle L + E. It closes the exchange from
+  the cycle after the access cycle for a clear of `PDLY_CFG.enable` as well, where the specification gives the second
+  cycle after it, and no test places a completion in that cycle.
 - The soak with peer delay keeps latency writes off its two peer-delay ports, because its neighbours time the
   engine's answers with the calibration in force. Its flaps on those ports discarded one engine Pdelay_Req in three
   of five seeds and no Pdelay_Resp or Pdelay_Resp_Follow_Up, so discarded answers are reached only in
@@ -256,7 +254,7 @@ case, and a release carries none. The tracker's layout also misses `make pnr` on
   engine's synchronized reset starts low and never falls, so the flops behind it keep random values until that edge,
   where an assertion would sample them.
 - A Follow_Up copy that waited for its Sync's residence across a rise of `link_up` may be discarded without an error,
-  because the ports do not show the cycle of the residence write. Generated frames are judged by their grant cycle,
+  because the scoreboard does not place the residence write at the cycle that the specification gives. Generated frames are judged by their grant cycle,
   because the cycle the engine takes them is not visible. No test makes a `link_up` change meet a clock edge, so the
   free cycle of that case is never exercised.
 - The meeting of a tracker request and an egress operation on one entry is placed at its exact cycle only in the
@@ -264,8 +262,6 @@ case, and a release carries none. The tracker's layout also misses `make pnr` on
 - tshark reports no FCS status behind a VLAN tag, so those frames are checked by `zlib.crc32` alone, and its PRP
   trailer heuristic and PTP sequence analysis are turned off, because the heuristic misread random message bytes as a
   trailer on 2 of 19,200 frames.
-- A Follow_Up directly behind its Sync waits about 16 cycles longer than L + 4, because the residence is stored only at
-  the Sync's last beat, so that a Sync poisoned by an underrun stores nothing.
 - With the registered MAC grant, the frame after a one-beat frame is taken one cycle later than before, and with a
   fabric gap inside a frame the empty slot is the one of the beat before the missing beat. The launch uses the grant
   before its register once, to free the hold register for the next frame's first beat.
