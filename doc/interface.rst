@@ -1403,7 +1403,8 @@ the stream rules and under peer delay, and ``g`` of a servo pair is its take.
 A frame that is discarded for a down link or dropped is decided in the cycle after the later of its handover ``a`` and
 the cycle in which the frame ahead of it on the port has left (see "Transmit stream and egress stamp"). A Follow_Up
 copy with a handle is decided in cycle ``s + 4`` after its slot read in cycle ``s``, or in ``s`` when it finds the
-link down.
+link down. A copy past its age limit sends no read and is decided in the cycle after the one in which it would have
+sent it.
 
 .. list-table::
    :header-rows: 1
