@@ -50,7 +50,11 @@ package gi_pkg;
   // Tracker
   localparam int unsigned TrkEntries = 256;
   localparam int unsigned TrkIdxW = 8;
-  localparam int unsigned TrkGenW = 4;
+  // At most one allocation per cycle, and no copy acts more than about 7.15 million cycles after
+  // its allocation (a Sync copy stores nothing once its residence reaches 2^24 ns, give or take
+  // 2^15 ns of asymmetry, and a Follow_Up copy is cut off by its age). That is below 2^23, so a
+  // generation cannot come round while a copy that holds it can still act.
+  localparam int unsigned TrkGenW = 23;
   localparam int unsigned TrkHashW = 8;
   localparam int unsigned TrkAgeW = 16;
   localparam int unsigned TrkAgeTickCycles = 256;
