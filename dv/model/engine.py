@@ -32,6 +32,8 @@ READY_LATENCY = 1 + (NUM_PORTS - 1) + RTC_LATENCY + 1 + (PATCH_LATENCY - EARLIES
 
 INC_NOM = 0x2_5A5A_5A5A
 MASK64 = (1 << 64) - 1
+FOLLOW_UP_AGE_LIMIT = 1 << 40
+TAG_AGE_LIMIT = 15
 NS_PER_SECOND = 1_000_000_000
 SUBNS_MAX = 602
 
@@ -215,14 +217,14 @@ RECORD_FIELDS_OTHER = ("cls", "port", "action")
 
 
 def specified_fields(record: Record, names=RECORD_FIELDS_PTP) -> list:
-    """Fields of names that the class of an expected record specifies; the stamp only when it is valid."""
+    """Fields of names that the class of an expected record specifies."""
     if record.cls == Cls.PTP:
         allowed = RECORD_FIELDS_PTP
     elif record.cls == Cls.UNKNOWN_DOMAIN:
         allowed = RECORD_FIELDS_UNKNOWN_DOMAIN
     else:
         allowed = RECORD_FIELDS_OTHER
-    return [n for n in names if n in allowed and (n != "stamp" or record.stamp_valid)]
+    return [n for n in names if n in allowed]
 
 
 # Ingress
@@ -267,7 +269,7 @@ class Ingress:
 def ingress(frame: bytes, port: int, mac_error: bool, age: int, tag_cycle: int, subns: int, cfg: Config) -> Ingress:
     cls, info = classify(frame, mac_error, cfg)
     record = Record(cls=int(cls), port=port, action=FORWARD)
-    stamp_valid = age <= 15
+    stamp_valid = age <= TAG_AGE_LIMIT
     if cls in (Cls.PTP, Cls.UNKNOWN_DOMAIN):
         msg = info.msg_type
         port_cfg = cfg.ports[port]
@@ -275,7 +277,10 @@ def ingress(frame: bytes, port: int, mac_error: bool, age: int, tag_cycle: int, 
         record.udp = int(info.udp)
         record.two_step = int(bool(info.flags & TWO_STEP_FLAG))
         record.stamp_valid = int(stamp_valid)
-        record.stamp = ingress_stamp(tag_cycle, subns, port_cfg) if stamp_valid else 0
+
+        # A tag too old still gives a stamp, with its age taken modulo 16
+        first_beat = tag_cycle + age
+        record.stamp = ingress_stamp(first_beat - age % 16, subns, port_cfg)
         record.cf_in = info.cf & MASK64
         record.link_delay = port_cfg.link_delay if port_cfg.p2p and msg in (SYNC, FOLLOW_UP) else 0
         pdelay = msg in (PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FOLLOW_UP)
@@ -332,6 +337,7 @@ class Egress:
     residence: int = 0
     exact: Fraction | None = None
     stamp: int | None = None
+    expired: bool = False
 
 
 def headers_agree(info, msg_type: int, udp: bool) -> bool:
@@ -339,10 +345,26 @@ def headers_agree(info, msg_type: int, udp: bool) -> bool:
     return info.ptp and not info.header_short and not info.malformed and info.msg_type == msg_type and info.udp == udp
 
 
-def egress(frame: bytes, record: Record | None, port: int, eg_stamp: int, slot: int | None = None) -> Egress:
+def follow_up_expired(record: Record | None, handover: int | None) -> bool:
+    """A Follow_Up copy with a handle, handed over in cycle handover, too old to reach the tracker."""
+    if record is None or handover is None or not record.handle_valid or record.msg_type not in FOLLOW_TYPES:
+        return False
+    age = to_signed(frt_stamp(handover + READY_LATENCY) - record.stamp, 64)
+    return not -FOLLOW_UP_AGE_LIMIT <= age < FOLLOW_UP_AGE_LIMIT
+
+
+def egress(
+    frame: bytes,
+    record: Record | None,
+    port: int,
+    eg_stamp: int,
+    slot: int | None = None,
+    handover: int | None = None,
+) -> Egress:
     """Expected MAC frame for a fabric frame launched with egress stamp eg_stamp.
 
     slot is the residence that a Follow_Up copy with a handle reads on this port, or None when the read misses.
+    handover is the cycle in which the fabric handed the frame over, None when it is not known.
     """
     counts = {"tx_launched": 1}
     if record is None:
@@ -357,9 +379,12 @@ def egress(frame: bytes, record: Record | None, port: int, eg_stamp: int, slot: 
             if record.cls == Cls.UNKNOWN_DOMAIN:
                 return Egress(frame, PASS, counts)
             return Egress(frame, DROP, {"tx_follow_up_dropped": 1})
+        expired = follow_up_expired(record, handover)
         if not headers_agree(info, record.msg_type, bool(record.udp)):
             counts["tx_header_mismatch"] = 1
-            return Egress(frame, PASS, counts)
+            return Egress(frame, PASS, counts, expired=expired)
+        if expired:
+            return Egress(frame, DROP, {"tx_follow_up_dropped": 1}, expired=True)
         return follow_up(frame, info, to_signed(record.cf_in, 64), record.link_delay, slot, counts)
 
     if record.cls == Cls.UNKNOWN_DOMAIN:
@@ -526,7 +551,7 @@ class TwoStep:
     def launched(self, port: int, record: Record | None, expected: Egress, cycle: int, earliest: int | None = None):
         """A copy left the port, or was dropped there; earliest bounds the cycle the engine took it."""
         entry = getattr(record, "tracked", None)
-        if entry is None:
+        if entry is None or expected.expired:
             return
         self.advance(cycle)
         mask = getattr(record, "dest_mask", 1 << port)
@@ -539,9 +564,11 @@ class TwoStep:
             self.tracker.release(entry, port, mask, cycle, earliest)
 
     def discarded(self, port: int, record: Record | None, cycle: int, earliest: int | None = None):
-        """A copy was discarded for a down link, no earlier than cycle earliest."""
+        """A copy was discarded for a down link, no earlier than cycle earliest, its handover."""
         entry = getattr(record, "tracked", None)
         if entry is None or (record.cls == Cls.PTP and record.msg_type not in FOLLOW_TYPES):
+            return
+        if follow_up_expired(record, earliest):
             return
         self.advance(cycle)
         self.tracker.release(entry, port, getattr(record, "dest_mask", 1 << port), cycle, earliest)
