@@ -50,7 +50,11 @@ package gi_pkg;
   // Tracker
   localparam int unsigned TrkEntries = 256;
   localparam int unsigned TrkIdxW = 8;
-  localparam int unsigned TrkGenW = 4;
+  // One allocation per cycle at most, and no copy acts more than about 7.15 million cycles after
+  // its allocation (a Sync copy stores nothing past 2^24 ns of residence plus 2^31 units of
+  // asymmetry, and a Follow_Up copy is cut off by its age), which is below 2^23. A generation
+  // therefore cannot come round while a copy that holds it can still act.
+  localparam int unsigned TrkGenW = 23;
   localparam int unsigned TrkHashW = 8;
   localparam int unsigned TrkAgeW = 16;
   localparam int unsigned TrkAgeTickCycles = 256;

@@ -172,6 +172,7 @@ module gi_trk
   // Update, egress part
 
   index_t [Ports-1:0] egr_index;
+  logic [Ports-1:0][GenW-1:0] egr_generation;
   logic [Ports-1:0][Entries-1:0] egr_select;
   port_mask_t stamp;
   port_mask_t read;
@@ -212,6 +213,7 @@ module gi_trk
     .killed_valid_q(killed_valid_q),
     .age_index     (expired_index),
     .index         (egr_index),
+    .handle_gen    (egr_generation),
     .entry_select  (egr_select),
     .stamp         (stamp),
     .read          (read),
@@ -247,11 +249,15 @@ module gi_trk
   assign collision       = update_allocates && request_hit && !update_q.key_equal;
   assign wants_entry     = update_allocates && !request_hit;
 
+  logic [GenW-1:0] retire_generation;
+
   always_comb begin
-    retire_index = '0;
+    retire_index      = '0;
+    retire_generation = '0;
     for (int port = Ports - 1; port >= 0; port--) begin
       if (retire[port]) begin
-        retire_index = egr_index[port];
+        retire_index      = egr_index[port];
+        retire_generation = egr_generation[port];
       end
     end
   end
@@ -306,6 +312,17 @@ module gi_trk
 
   assign key_write       = allocate;
   assign key_write_index = allocate_index;
+
+  // Generation of the entry taken, advanced by one incrementer for the whole table. A retiring
+  // entry holds the generation of the handle that retires it, so the table is read only for a
+  // reserved or freed entry, whose index comes from a register.
+  index_t generation_source;
+  logic [GenW-1:0] held_generation;
+  logic [GenW-1:0] next_generation;
+
+  assign generation_source = candidate_available ? candidate_index : freed_index_q;
+  assign held_generation   = generation[generation_source];
+  assign next_generation   = ((!candidate_available && any_retire) ? retire_generation : held_generation) + GenW'(1);
 
   gi_trk_free #(
     .Entries(Entries),
@@ -403,7 +420,7 @@ module gi_trk
         end
         if (allocate_onehot[entry]) begin
           live[entry]         <= 1'b1;
-          generation[entry]   <= generation[entry] + GenW'(1);
+          generation[entry]   <= next_generation;
           matched[entry]      <= 1'b0;
           ambiguous[entry]    <= 1'b0;
           port_done[entry]    <= '0;
@@ -626,6 +643,11 @@ module gi_trk
   p_full_real :
   assert property (@(posedge clk) disable iff (!rst_n) !(refused_full && !(&live_after_egress)));
 
+  // The shared incrementer advances exactly the generation of the entry taken
+  p_generation_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(allocate && next_generation != generation[allocate_index] + GenW'(1)));
+
 `ifndef FORMAL
   // The same properties for simulation
   a_live_held :
@@ -657,6 +679,10 @@ module gi_trk
 
   a_full_real :
   assert property (@(posedge clk) disable iff (!rst_n) refused_full |-> &live_after_egress);
+
+  a_generation_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    allocate |-> next_generation == generation[allocate_index] + GenW'(1));
 
   // Handshakes and answers
   a_ready_onehot :

@@ -41,6 +41,7 @@ module gi_trk_egress
 
   // Outcome of the operations registered in the cycle before
   output logic  [  Ports-1:0][  IndexW-1:0]   index,
+  output logic  [  Ports-1:0][    GenW-1:0]   handle_gen,
   output logic  [  Ports-1:0][ Entries-1:0]   entry_select,
   output logic  [  Ports-1:0]                 stamp,
   output logic  [  Ports-1:0]                 read,
@@ -59,13 +60,16 @@ module gi_trk_egress
   typedef logic [Ports-1:0] port_mask_t;
   typedef logic [IndexW-1:0] index_t;
 
-  // Arriving operations
+  // Arriving operations. The generation before the handle's is formed beside the entry read, so
+  // the renewal compare does not wait for an add behind the 256:1 mux.
   index_t [Ports-1:0] arriving_index;
+  logic [Ports-1:0][GenW-1:0] arriving_previous_gen;
   port_mask_t arriving_in_range;
 
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
-      arriving_index[port] = egr[port].handle.index[IndexW-1:0];
+      arriving_index[port]        = egr[port].handle.index[IndexW-1:0];
+      arriving_previous_gen[port] = egr[port].handle.gen - GenW'(1);
     end
   end
 
@@ -118,6 +122,7 @@ module gi_trk_egress
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       index[port] = egr_q[port].handle.index[IndexW-1:0];
+      handle_gen[port] = egr_q[port].handle.gen;
       for (int entry = 0; entry < Entries; entry++) begin
         entry_select[port][entry] = high_q[port][entry>>LowW] && low_q[port][entry%(2**LowW)];
       end
@@ -143,7 +148,7 @@ module gi_trk_egress
       live_q[port] <= arriving_in_range[port] && live[arriving_index[port]]
                    && generation[arriving_index[port]] == egr[port].handle.gen;
       renewed_live_q[port] <= arriving_in_range[port]
-                           && generation[arriving_index[port]] + GenW'(1) == egr[port].handle.gen;
+                           && generation[arriving_index[port]] == arriving_previous_gen[port];
       matched_q[port] <= matched[arriving_index[port]];
       done_q[port] <= port_done[arriving_index[port]];
       stamped_q[port] <= slot_stamped[arriving_index[port]][port];
@@ -327,6 +332,10 @@ module gi_trk_egress
 
     a_one_retire_per_handle :
     assert property (@(posedge clk) disable iff (!rst_n) retire[port] |-> (same_handle_q[port] & retire) == '0);
+
+    // The tracker takes the generation of a retiring entry from its handle
+    a_retire_generation :
+    assert property (@(posedge clk) disable iff (!rst_n) retire[port] |-> handle_gen[port] == generation[index[port]]);
   end
 
   initial begin
