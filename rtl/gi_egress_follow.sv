@@ -3,8 +3,9 @@
 // of the delay line has passed. A Follow_Up copy with a handle waits in the hold register
 // until no residence write of the port is outstanding and its own header check is decided,
 // then reads its slot, and on a hit the corrected field is summed in two stages before it may
-// start. Every Follow_Up copy with a handle sends exactly one read or release, and a copy that
-// sees the link down while its read is in flight leaves discarded.
+// start. Every Follow_Up copy with a handle sends exactly one read or release unless it is too
+// old, in which case it sends nothing and is dropped where it would read. A copy that sees the
+// link down while its read is in flight leaves discarded.
 
 module gi_egress_follow
   import gi_pkg::*;
@@ -17,9 +18,11 @@ module gi_egress_follow
   input  logic                   clk,
   input  logic                   rst_n,
   input  logic                   link_up,
+  input  logic [FrtW-1:0]        frt_lead,
 
-  // Frame in the hold register
+  // Frame in the hold register, and the record stamp of the frame being taken
   input  logic                   take_follow_up,
+  input  logic [FrtW-1:0]        take_stamp,
   input  logic                   hold_follow_up,
   input  gi_handle_t             handle,
   input  logic [NumPorts-1:0]    dest_mask,
@@ -59,6 +62,10 @@ module gi_egress_follow
   localparam int unsigned HalfW = CfW / 2;
   localparam int unsigned LowSumW = HalfW + 2;
   localparam int unsigned HighSumW = HalfW + 2;
+  localparam int unsigned AgeHalfW = FrtW / 2;
+  localparam int unsigned AgeLimitW = ResidenceLimitW;
+  localparam int unsigned AgeTopW = FrtW - AgeLimitW;
+  localparam int unsigned AgeMidW = AgeLimitW - AgeHalfW;
 
   typedef enum logic [2:0] {
     FollowIdle,
@@ -166,10 +173,38 @@ module gi_egress_follow
     end
   end
 
+  // Age of a Follow_Up copy, S(a + RL) - stamp for its handover in cycle a, where frt_lead is
+  // S(a + RL). The handover cycle registers the borrow of the low halves and the difference of
+  // the high halves, and the borrow is applied inside the range test, which thus needs no carry
+  // chain and is ready in the next cycle, the first in which the copy can settle.
+  logic [AgeHalfW:0] age_low;
+  logic age_borrow;
+  logic [AgeHalfW-1:0] age_high;
+  logic [AgeTopW-1:0] age_top;
+  logic age_wraps;
+  logic expired;
+
+  assign age_low = {1'b0, frt_lead[AgeHalfW-1:0]} - {1'b0, take_stamp[AgeHalfW-1:0]};
+
+  always_ff @(posedge clk) begin
+    if (take_follow_up) begin
+      age_borrow <= age_low[AgeHalfW];
+      age_high   <= frt_lead[FrtW-1:AgeHalfW] - take_stamp[FrtW-1:AgeHalfW];
+    end
+  end
+
+  // In range when bits 63:40 of the difference are all zeros or all ones. The borrow changes
+  // them only when bits 39:32 of the high difference are zero.
+  assign age_top   = age_high[AgeHalfW-1:AgeMidW];
+  assign age_wraps = age_borrow && (age_high[AgeMidW-1:0] == '0);
+  assign expired   = !((age_top == '0) || (age_wraps ? (age_top == AgeTopW'(1)) : (age_top == '1)));
+
   // Follow_Up copy in the hold register
   follow_e state;
   logic settled;
   logic leaves;
+  logic wants_read;
+  logic wants_pass;
   logic send_read;
   logic send_release;
   logic [CfW-1:0] slot_residence;
@@ -181,11 +216,13 @@ module gi_egress_follow
   sum_t sum;
 
   assign settled = hold_follow_up && hold_first && (state == FollowWait) && (open_writes == '0);
-  assign send_read = settled && link_up && early_decided && early_pass;
-  assign send_release = settled && (!link_up || (early_decided && !early_pass));
+  assign wants_read = settled && link_up && early_decided && early_pass;
+  assign wants_pass = settled && (!link_up || (early_decided && !early_pass));
+  assign send_read = wants_read && !expired;
+  assign send_release = wants_pass && !expired;
   assign leaves = hold_first && (start || discard || drop);
 
-  // A copy that finds the link down leaves at once, discarded, with its release
+  // A copy that finds the link down leaves at once, discarded, with its release unless it is too old
   assign follow_up_leave = (settled && !link_up) || (state == FollowReady) || (state == FollowPass)
                          || (state == FollowMiss);
   assign follow_up_miss = (state == FollowMiss);
@@ -200,9 +237,9 @@ module gi_egress_follow
     end else begin
       case (state)
         FollowWait: begin
-          if (send_read) begin
-            state <= FollowRead;
-          end else if (send_release) begin
+          if (wants_read) begin
+            state <= expired ? FollowMiss : FollowRead;
+          end else if (wants_pass) begin
             state <= FollowPass;
           end
         end
@@ -376,6 +413,43 @@ module gi_egress_follow
   // A Follow_Up copy waits in the hold register from its first beat until it leaves
   a_follow_up_waits :
   assert property (@(posedge clk) disable iff (!rst_n) (state != FollowIdle) |-> hold_follow_up);
+
+  // Whole age of the copy in the hold register, taken at its handover
+  localparam longint AgeLimit = longint'(1) <<< AgeLimitW;
+
+  logic age_taken;
+  logic [FrtW-1:0] age_whole;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_taken <= 1'b0;
+    end else if (take_follow_up) begin
+      age_taken <= 1'b1;
+    end else if (leaves) begin
+      age_taken <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_follow_up) begin
+      age_whole <= frt_lead - take_stamp;
+    end
+  end
+
+  logic age_in_limit;
+
+  assign age_in_limit = (longint'(age_whole) >= -AgeLimit) && (longint'(age_whole) < AgeLimit);
+
+  // The age test is ready by the time the copy settles, and it gives the rule on the whole difference
+  a_age_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> age_taken && (expired == !age_in_limit));
+
+  // A copy too old sends nothing to the tracker, and where it would read it is dropped as on a miss
+  a_expired_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) settled && expired |-> !send_read && !send_release);
+
+  a_expired_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) wants_read && expired |=> state == FollowMiss);
 `endif
 
 endmodule
