@@ -407,7 +407,7 @@ module gi_parse
     record.two_step = flags[TwoStepBit];
     record.port = PortW'(PortIndex);
     record.stamp_valid = stamp_valid;
-    record.stamp = stamp_valid ? frt_stamp_asym : '0;
+    record.stamp = frt_stamp_asym;
     record.cf_in = cf;
     record.rr = cfg.domain[domain_idx].rr;
     record.link_delay = (port_cfg.p2p && (msg_type == MsgSync || msg_type == MsgFollowUp)) ? port_cfg.link_delay : '0;
@@ -594,6 +594,10 @@ module gi_parse
 
   a_fab_last_record :
   assert property (@(posedge clk) disable iff (!rst_n) fab_last |-> fab_record.port == PortW'(PortIndex));
+
+  // A PTP record carries a known stamp, valid or not, because an egress port reads it either way
+  a_record_stamp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_end && ptp_class |-> !$isunknown(record.stamp));
 `endif
 
 endmodule
