@@ -174,7 +174,7 @@ RECORD_LAYOUT = (
     ("link_delay", 32),
     ("action", 1),
     ("handle_valid", 1),
-    ("handle_gen", 4),
+    ("handle_gen", 23),
     ("handle_index", 8),
 )
 RECORD_BITS = sum(width for _, width in RECORD_LAYOUT)
