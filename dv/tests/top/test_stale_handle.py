@@ -230,6 +230,9 @@ async def held_follow_up_after_aging(dut):
         state = (old.live, old.end, len(hold.held))
         expect(env, "first pair, Follow_Up copy to port 2 held", state, (False, "aged", 1))
 
+        # The later entries must live until their Follow_Ups, however long the release takes
+        await env.set_age_limit(0)
+
         for step in range(1, REALLOCATIONS):
             pair = new_pair(env, DOMAINS[1], sequence + step, source)
             await send_paced(env, pair, 0b010, 0b010)
