@@ -309,7 +309,8 @@ its results, and ``make coverage`` adds them up. A bin is hit when the frame or 
      - the egress scoreboard and the counters as read
    * - ``tracker``
      - allocation, refusal for a full table and for a collision, ambiguous key, lookup hit and miss, stale handle on
-       a stamp, a read and a release, retirement, aging, sequenceId wrap from 0xFFFF to 0
+       a stamp, a read and a release, a Sync copy and a Follow_Up copy held in the fabric while their entry retires or
+       ages out and is allocated 80 more times, retirement, aging, sequenceId wrap from 0xFFFF to 0
      - the tracker model, in the tracker and top-level suites
    * - ``pdelay``
      - one-step and two-step exchanges, both responder modes, a timeout with no response, with a late response,
