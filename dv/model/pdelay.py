@@ -16,6 +16,7 @@ from frames import (
     TPID_CTAG,
     TWO_STEP_FLAG,
     UDP_EVENT,
+    UDP_GENERAL,
     ip_checksum,
     walk,
     with_fcs,
@@ -147,6 +148,11 @@ def parse(frame: bytes):
     return Parsed(info.udp, int(vlans), message, offset)
 
 
+def udp_port(msg_type: int) -> int:
+    """Pdelay_Req and Pdelay_Resp are event messages, Pdelay_Resp_Follow_Up a general one."""
+    return UDP_GENERAL if msg_type == PDELAY_RESP_FOLLOW_UP else UDP_EVENT
+
+
 def build(message: Message, udp: bool, src_mac: bytes, ipv4_src: int, vlans=(), ip_id=0, udp_csum=0) -> bytes:
     """A Pdelay frame with its FCS; without VLANs and with the defaults it is a frame the engine generates."""
     ptp = message.pack()
@@ -160,7 +166,8 @@ def build(message: Message, udp: bool, src_mac: bytes, ipv4_src: int, vlans=(), 
         )
         header[10:12] = struct.pack(">H", ip_checksum(bytes(header)))
         out += struct.pack(">H", ETH_IPV4) + header
-        out += struct.pack(">HHHH", UDP_EVENT, UDP_EVENT, 8 + len(ptp), udp_csum)
+        port = udp_port(message.msg_type)
+        out += struct.pack(">HHHH", port, port, 8 + len(ptp), udp_csum)
     else:
         out += struct.pack(">H", ETH_PTP)
     out += ptp
