@@ -172,7 +172,9 @@ Two-step forwarding, peer delay and servo at the top level
        and UDP with every Pdelay_Resp and Pdelay_Resp_Follow_Up in the slot the rules give; exchanges completing on
        every port in one cycle, each measurement read in the cycle before and the first cycle of its new value and
        held to the bounds on publishing; exchanges every 200 cycles on every port, with the lost ones counted in
-       ``pdly_evt_overflow`` and its interrupt
+       ``pdly_evt_overflow`` and its interrupt; the UDP ports of every frame of a two-step responder over UDP; a
+       neighbour's Pdelay_Req recorded around the cycle in which the port's own request, held back by a fabric frame
+       of 1,200 or 1,500 bytes, is taken, in both responder forms over Layer 2 and UDP
    * - rate ratio (``test_rate_ratio``)
      - the measured rr of a domain against the model, a new grandmaster, Syncs forwarded with the measured rr (DR3),
        a PHC step between Sync and Follow_Up (DR9)

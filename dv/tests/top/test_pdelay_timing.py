@@ -1,5 +1,6 @@
 """Peer-delay timing on all eight ports at once: requests, answers, measurements and lost exchanges."""
 
+import struct
 from collections import defaultdict
 from fractions import Fraction
 
@@ -8,7 +9,7 @@ import cocotb
 import pdelay
 import regs
 from engine import CYCLE_TIME, NUM_PORTS, SUBNS_MAX, SUBNS_TIME, TIME_UNIT_PER_NS
-from frames import PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FOLLOW_UP, TWO_STEP_FLAG
+from frames import PDELAY_REQ, PDELAY_RESP, PDELAY_RESP_FOLLOW_UP, TWO_STEP_FLAG, UDP_EVENT, UDP_GENERAL
 from pdelay import Message, fraction, port_identity
 from pdelay_env import NEIGHBOR_IPV4, NeighborClock, check_measurements, set_identity, set_requester
 from topenv import burst_at, run
@@ -28,6 +29,16 @@ BEATS = {False: 9, True: 13}
 # Bounds from the completion of an exchange to its registers
 MEAN_BOUND = 1206
 NRR_BOUND = 1287
+
+# UDP source and destination port of each generated message
+UDP_PORTS = {PDELAY_REQ: UDP_EVENT, PDELAY_RESP: UDP_EVENT, PDELAY_RESP_FOLLOW_UP: UDP_GENERAL}
+
+# A fabric frame handed over shortly before a Pdelay_Req falls due holds the request back to the frame's end
+HOLD_RELEASE = 25
+HOLD_WINDOW = (5, 40)
+# Length of the holding frame and the record of the neighbor's Pdelay_Req, in cycles from the take of the held
+# request. A record in the take cycle itself is the hazard, and one cycle either side brackets it.
+PLACEMENTS = ((1200, 0), (1500, -1), (1500, 0), (1500, 1))
 
 
 def response_plan(records, two_step, beats):
@@ -392,3 +403,112 @@ async def exchanges_lost(dut):
         await check_measurements(env, PORTS, "after the lost exchanges: ")
 
     await run(dut, body, 4604, 20_000)
+
+
+@cocotb.test()
+async def udp_ports_of_generated_frames(dut):
+    """A two-step responder over UDP: each generated frame carries the UDP ports of its message type."""
+    interval = 1200
+    port = 0
+
+    async def body(env):
+        peer = peers_for(env, (port,))[port]
+        await prepare(env, udp=True, two_step_responder=True, interval=interval)
+        seen = defaultdict(int)
+
+        def sent(frame):
+            data = bytes(frame.data)
+            parsed = pdelay.parse(data)
+            if parsed is None or not parsed.udp:
+                env.error(f"port {frame.port}: generated frame that is no Pdelay message over UDP {data.hex()}")
+                return
+            kind = parsed.message.msg_type
+            udp = parsed.ptp_offset - 8
+            ports = struct.unpack(">HH", data[udp : udp + 4])
+            if ports != (UDP_PORTS[kind],) * 2:
+                env.error(f"port {frame.port}: message type {kind:#x} leaves with UDP ports {ports}, expected {UDP_PORTS[kind]}")
+            seen[kind] += 1
+
+        env.generated_listeners.append(sent)
+        enabled = await env.write(regs.pdly_cfg(port), env.pdelay.ports[port].cfg | regs.PDLY_ENABLE)
+        for number in range(2):
+            peer.request(True, enabled + number * interval + 300)
+            await env.wait_cycles(enabled + (number + 1) * interval + 200 - env.cycle)
+        await disable_all(env, (port,))
+        await env.drain()
+        await env.check_counters(ports=(port,))
+        env.log.info("generated frames per message type: %s", {f"{kind:#x}": count for kind, count in seen.items()})
+        if set(seen) != set(UDP_PORTS):
+            env.error(f"generated message types {sorted(seen)}, expected all of {sorted(UDP_PORTS)}")
+
+    await run(dut, body, 4605, 8_000)
+
+
+@cocotb.test()
+async def request_arrives_while_own_request_waits(dut):
+    """A neighbor's Pdelay_Req reaches the empty responder queue as the port's own due request, held back by a long
+    fabric frame, is taken, in both responder forms over Layer 2 and UDP."""
+    interval = 1000
+    port = 0
+    source = 1
+    forms = [(two_step, udp) for two_step in (False, True) for udp in (False, True)]
+
+    async def body(env):
+        peer = peers_for(env, (port,))[port]
+        await prepare(env, interval=interval)
+        env.fabric.routes = {source: 1 << port}
+        takes = []
+
+        def sent(frame):
+            parsed = pdelay.parse(bytes(frame.data))
+            if parsed is not None and parsed.message.msg_type == PDELAY_REQ and takes:
+                judge_start(env, frame, takes.pop(0), "held Pdelay_Req")
+
+        async def hold_request(due, length, arrival, udp):
+            fabric = env.fabric
+            fabric.hold_egress = True
+            await env.wait_cycles(due - 600 - env.cycle)
+            env.mac_rx.send(source, env.plain_frame(length))
+            await env.wait_cycles(due - HOLD_RELEASE - env.cycle)
+            if not fabric.queues[port]:
+                env.error(f"test setup: the holding frame is not queued toward port {port} in cycle {env.cycle}")
+            fabric.hold_egress = False
+            released = env.cycle
+            history = env.handovers[port]
+            while not (history and history[-1][0] >= released) and env.cycle < due:
+                await env.wait_cycles(1)
+            handover = history[-1][0] if history and history[-1][0] >= released else None
+            if handover is None or not due - HOLD_WINDOW[1] <= handover <= due - HOLD_WINDOW[0]:
+                env.error(f"test setup: holding frame handed over in cycle {handover}, the request is due in {due}")
+                return
+
+            # Every slot is granted, so the holding frame's beats are taken one a cycle and the held request in the
+            # cycle after its last beat
+            take = handover + (length + 7) // 8
+            takes.append(take)
+            record = take + arrival
+            peer.request(udp, record - pdelay.RECORD_DELAY - (BEATS[udp] - 1))
+            env.log.info(
+                "request due in %d, holding frame of %d bytes handed over in %d, neighbor's record in %d",
+                due, length, handover, record,
+            )
+
+        env.generated_listeners.append(sent)
+        for two_step, udp in forms:
+            # The port's own requests go in the other transport, so that the two frames differ in length too
+            await set_requester(env, port, interval, 60_000, udp=not udp, two_step_responder=two_step)
+            await env.wait_cycles(20)
+            enabled = await env.write(regs.pdly_cfg(port), env.pdelay.ports[port].cfg | regs.PDLY_ENABLE)
+            for number, (length, arrival) in enumerate(PLACEMENTS, 1):
+                await hold_request(enabled + REQUEST_DUE + number * interval, length, arrival, udp)
+            await env.wait_cycles(400)
+            await disable_all(env, (port,))
+            await env.drain()
+            env.log.info("%s-step responder over %s: answered", "two" if two_step else "one", "UDP" if udp else "Layer 2")
+        await env.check_counters(ports=(port, source))
+        counts = env.pdelay.ports[port].counts
+        expected = len(forms) * len(PLACEMENTS)
+        if counts["pdly_req_sent"] != expected or counts["pdly_resp_sent"] != expected or takes:
+            env.error(f"expected {expected} requests and answers, the model counts {dict(counts)}, takes left {takes}")
+
+    await run(dut, body, 4606, 30_000)
