@@ -52,6 +52,7 @@ module gi_pdly_gen
   localparam logic [15:0] EtherTypePtp = 16'h88F7;
   localparam logic [15:0] EtherTypeIpv4 = 16'h0800;
   localparam logic [15:0] EventPort = 16'd319;
+  localparam logic [15:0] GeneralPort = 16'd320;
   localparam logic [7:0] IpVersionLength = 8'h45;
   localparam logic [7:0] IpTtl = 8'd1;
   localparam logic [7:0] IpProtocolUdp = 8'd17;
@@ -65,6 +66,7 @@ module gi_pdly_gen
   logic [8*PtpMessageBytes-1:0] message;
   logic [8*L2DataBytes-1:0] l2_wire;
   logic [8*UdpDataBytes-1:0] udp_wire;
+  logic [15:0] udp_port;
 
   assign message = {
     4'h0,
@@ -90,6 +92,8 @@ module gi_pdly_gen
 
   assign l2_wire = {L2Destination, mac_addr, EtherTypePtp, message};
 
+  assign udp_port = (frame.msg_type == MsgPdelayRespFollowUp) ? GeneralPort : EventPort;
+
   assign udp_wire = {
     UdpDestination,
     mac_addr,
@@ -103,8 +107,8 @@ module gi_pdly_gen
     ipv4_checksum,
     ipv4_addr,
     GroupAddress,
-    EventPort,
-    EventPort,
+    udp_port,
+    udp_port,
     UdpLength,
     16'd0,
     message
