@@ -569,11 +569,17 @@ module gi_pdly_port
     endcase
   end
 
+  // Only a turnaround reads the queue head. Every other frame carries zeros, because a request
+  // pushed into the empty queue would otherwise change the metadata of a frame that waits.
+  logic turnaround;
+
+  assign turnaround = (frame_kind_q == FrameResponse) && !two_step_q;
+
   assign gen_meta = '{
           udp: frame.udp,
-          turnaround: (frame_kind_q == FrameResponse) && !two_step_q,
-          in_stamp: head.t2,
-          cf_in: head.cf,
+          turnaround: turnaround,
+          in_stamp: turnaround ? head.t2 : '0,
+          cf_in: turnaround ? head.cf : '0,
           report_stamp: 1'b1
       };
 
@@ -686,6 +692,25 @@ module gi_pdly_port
 
   a_response_needs_head :
   assert property (@(posedge clk) disable iff (!rst_n) resp_state_q != RespIdle |-> !request_empty);
+
+  // Metadata holds while a frame waits
+  logic stalled_q;
+  gi_gen_meta_t gen_meta_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stalled_q <= 1'b0;
+    end else begin
+      stalled_q <= gen_valid && !gen_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gen_meta_q <= gen_meta;
+  end
+
+  a_gen_meta_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) stalled_q |-> gen_meta == gen_meta_q);
 `endif
 
 endmodule
