@@ -473,11 +473,14 @@ those writes, reads its slot and sums its correction before it may start, as the
 and egress stamp" states. A copy whose Sync never reached port ``j`` reads its slot without waiting for
 a write of its own, and the slot, never stamped, drops it.
 
-A Follow_Up copy with a handle has a limited age. When it is handed over in cycle ``a`` and
-``(S(a + RL) - stamp) mod 2^64``, read as a signed value with ``stamp`` from its record, is ``2^40`` (about 16.7 ms) or
-more, or below ``-2^40``, the copy sends nothing to the tracker. It is dropped where it would read its slot, and it is
-discarded for a down link or passes untouched on a header mismatch as any other copy. The fabric therefore cannot hold
-a copy long enough for its handle to meet a later allocation of its entry.
+Every tracker operation of a copy has a limited age. A Sync copy's residence write is sent in the cycle before it
+closes, and a Follow_Up copy's slot read or release in the cycle ``s`` of the start rule under "Transmit stream and
+egress stamp". The operation is sent only when, in the cycle ``t`` before that, ``(S(t + RL) - stamp) mod 2^64``, read
+as a signed value with ``stamp`` from the copy's record, lies in ``[-2^40, 2^40)`` (2^40 is about 16.7 ms). Otherwise
+a Sync copy stores nothing, and a Follow_Up copy sends nothing to the tracker. Such a Follow_Up copy is dropped where it
+would read its slot, and it is discarded for a down link or passes untouched on a header mismatch as any other copy.
+Neither the fabric nor the MAC can therefore hold a copy long enough for its handle to meet a later allocation of its
+entry. With aging off, an entry whose Follow_Up copy was too old stays live, as one whose Follow_Up never comes.
 
 Tracker rules
 ~~~~~~~~~~~~~
@@ -524,8 +527,9 @@ Sync, so an ambiguous entry that was never matched stays live until it ages out.
 before it became ambiguous retires as usual. The number of live entries reads in ``TRK_LIVE``.
 
 A handle names its entry and one allocation of it, so a stale handle never acts on a later allocation of its entry.
-This holds for every copy the fabric delivers within 2^47 ns (about 39 hours) of its ingress stamp, beyond which the
-stamps wrap. A two-step Sync whose frame the
+This holds for every copy whose operation comes within 2^47 ns (about 39 hours) of its ingress stamp, beyond which the
+stamps wrap, and no handle outlives a reset, because the fabric discards the metadata of the frames it queued before
+it. A two-step Sync whose frame the
 ingress FIFO cuts may still take an entry, which then ages out. A second residence written to one slot is not
 defined, because every Sync copy leaves a port once.
 
