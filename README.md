@@ -48,7 +48,8 @@ These work and are tested at the top level on both simulators:
 - Two-step transparent clocking: a 256-entry tracker keyed by kind, domainNumber, port, sourcePortIdentity and
   sequenceId, with a flop signature compared across all entries and confirmed by one key RAM read, residence slots
   per egress port, the Follow_Up held before launch and updated by a local adder, refusal of duplicate and colliding
-  keys, aging, and Pdelay_Resp/Pdelay_Resp_Follow_Up forwarding on end-to-end ports. The tracker's no-loss and
+  keys, aging, handles that name one allocation of their entry, an age limit on the tracker operation of every copy,
+  and Pdelay_Resp/Pdelay_Resp_Follow_Up forwarding on end-to-end ports. The tracker's no-loss and
   no-duplication properties are proved at reduced size.
 - Peer delay on every port in Layer 2 or UDP/IPv4: Pdelay_Req timers, one-step and two-step responders with generated
   frames, meanLinkDelay with a programmable averager, neighborRateRatio over a programmable window, timeouts.
@@ -268,13 +269,11 @@ case, and a release carries none. The tracker's layout also misses `make pnr` on
 - neighborRateRatio uses `t3 + CF_follow_up`, which is the responder's time only if the responder carries exactly
   the fraction of t3 in that field.
 - The cycle in which `RR_MEAS` takes a new ratio is found by reading, so that check shows repeatability only.
-- A 4-bit handle generation lets a stale handle alias its entry after 16 reuses, which the handle format allows. An
-  entry can retire while a Sync copy that holds its handle still waits in the fabric when the Follow_Up's destination
-  mask leaves out that copy's port, or when the entry ages out first. If the entry is then allocated 16 more times
-  before the copy leaves, the copy stamps the slot of an unrelated Sync, whose Follow_Up on that port then carries the
-  wrong residence. This is a known data corruption case.
 - R of 2^40 or more cannot be reached at the top level in simulated time. The limit is tested at the correction
   pipeline's own testbench only.
+- No test reaches the age limit of a copy's tracker operation (2^40 in 2^-16 ns, about 7.1 million cycles), so a Sync
+  copy that stores nothing and a Follow_Up copy dropped for their age are seen only by the assertions of the egress
+  path in every run, which check the test against the whole 64-bit rule.
 
 ## Layout
 
