@@ -32,7 +32,7 @@ READY_LATENCY = 1 + (NUM_PORTS - 1) + RTC_LATENCY + 1 + (PATCH_LATENCY - EARLIES
 
 INC_NOM = 0x2_5A5A_5A5A
 MASK64 = (1 << 64) - 1
-FOLLOW_UP_AGE_LIMIT = 1 << 40
+OPERATION_AGE_LIMIT = 1 << 40
 TAG_AGE_LIMIT = 15
 NS_PER_SECOND = 1_000_000_000
 SUBNS_MAX = 602
@@ -328,7 +328,10 @@ def two_step_kind(record: Record) -> bool:
 
 @dataclass
 class Egress:
-    """Expected frame on the MAC and the counters it advances; stamp is the residence a Sync copy stores."""
+    """Expected frame on the MAC and the counters it advances.
+
+    stamp is the residence a Sync copy stores, and expired marks a copy too old to send its tracker operation.
+    """
 
     frame: bytes
     action: str
@@ -345,12 +348,29 @@ def headers_agree(info, msg_type: int, udp: bool) -> bool:
     return info.ptp and not info.header_short and not info.malformed and info.msg_type == msg_type and info.udp == udp
 
 
-def follow_up_expired(record: Record | None, handover: int | None) -> bool:
-    """A Follow_Up copy with a handle, handed over in cycle handover, too old to reach the tracker."""
-    if record is None or handover is None or not record.handle_valid or record.msg_type not in FOLLOW_TYPES:
+def operation_cycle(record: Record, cycle: int, length: int = 0) -> int:
+    """Cycle in which a copy that the scoreboard takes in cycle sends its tracker operation.
+
+    length, in bytes with the FCS, matters for a Sync copy only.
+    """
+    if record.msg_type in FOLLOW_TYPES:
+        # The read or release goes out in cycle s of the start rule, which the model only bounds from the handover
+        # on, so we take the cycle in which the model places the operation on its own tracker
+        return cycle
+
+    # Residence write, sent the cycle before it closes. With M the last beat on mac_tx, it closes from M - 5, and a
+    # copy shorter than 64 bytes closes at the latest from M - 1, which we take for it.
+    closes = cycle - 1 if length < 64 else cycle - 5
+    return closes - 1
+
+
+def too_old(record: Record | None, cycle: int | None, length: int = 0) -> bool:
+    """A copy with a handle whose tracker operation is past the age limit, so it sends nothing."""
+    if record is None or cycle is None or not record.handle_valid:
         return False
-    age = to_signed(frt_stamp(handover + READY_LATENCY) - record.stamp, 64)
-    return not -FOLLOW_UP_AGE_LIMIT <= age < FOLLOW_UP_AGE_LIMIT
+    before = operation_cycle(record, cycle, length) - 1
+    age = to_signed(frt_stamp(before + READY_LATENCY) - record.stamp, 64)
+    return not -OPERATION_AGE_LIMIT <= age < OPERATION_AGE_LIMIT
 
 
 def egress(
@@ -359,12 +379,13 @@ def egress(
     port: int,
     eg_stamp: int,
     slot: int | None = None,
-    handover: int | None = None,
+    cycle: int | None = None,
 ) -> Egress:
     """Expected MAC frame for a fabric frame launched with egress stamp eg_stamp.
 
     slot is the residence that a Follow_Up copy with a handle reads on this port, or None when the read misses.
-    handover is the cycle in which the fabric handed the frame over, None when it is not known.
+    cycle is the one in which the scoreboard takes the copy, that of its last beat on mac_tx for a copy sent, and
+    None leaves out the age test of its tracker operation.
     """
     counts = {"tx_launched": 1}
     if record is None:
@@ -379,7 +400,7 @@ def egress(
             if record.cls == Cls.UNKNOWN_DOMAIN:
                 return Egress(frame, PASS, counts)
             return Egress(frame, DROP, {"tx_follow_up_dropped": 1})
-        expired = follow_up_expired(record, handover)
+        expired = too_old(record, cycle, len(frame))
         if not headers_agree(info, record.msg_type, bool(record.udp)):
             counts["tx_header_mismatch"] = 1
             return Egress(frame, PASS, counts, expired=expired)
@@ -405,7 +426,9 @@ def egress(
             return Egress(frame, PASS, counts)
         result = correct(Kind.RESIDENCE, bool(record.stamp_valid), record.stamp, eg_stamp, 0, record.rr, 0)
         residence = to_signed(eg_stamp - record.stamp, 64)
-        return Egress(frame, PASS, counts, residence=residence, stamp=None if result.poison else result.value)
+        expired = too_old(record, cycle, len(frame))
+        stamp = None if result.poison or expired else result.value
+        return Egress(frame, PASS, counts, residence=residence, stamp=stamp, expired=expired)
     return Egress(frame, PASS, counts)
 
 
@@ -568,7 +591,7 @@ class TwoStep:
         entry = getattr(record, "tracked", None)
         if entry is None or (record.cls == Cls.PTP and record.msg_type not in FOLLOW_TYPES):
             return
-        if follow_up_expired(record, earliest):
+        if too_old(record, cycle):
             return
         self.advance(cycle)
         self.tracker.release(entry, port, getattr(record, "dest_mask", 1 << port), cycle, earliest)

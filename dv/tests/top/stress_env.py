@@ -525,7 +525,7 @@ class StressScoreboard(Scoreboard):
         for latency in latencies:
             eg_stamp = (engine.frt_stamp(frame.slot) + (frame.subns << 8) + latency) & MASK64 if frame else 0
             for residence in self.residences(port, head.record):
-                out.append(engine.egress(head.frame, head.record, port, eg_stamp, residence, head.handover))
+                out.append(engine.egress(head.frame, head.record, port, eg_stamp, residence, env.cycle))
         return out
 
     def sync_launched(self, port, head, options, expected):

@@ -1004,7 +1004,8 @@ class Scoreboard:
 
     def egress_expected(self, port, head, eg_stamp):
         """Expected MAC frame of a fabric frame, with the slot its Follow_Up copy would read now."""
-        return engine.egress(head.frame, head.record, port, eg_stamp, self.two_step.slot(port, head.record), head.handover)
+        slot = self.two_step.slot(port, head.record)
+        return engine.egress(head.frame, head.record, port, eg_stamp, slot, self.env.cycle)
 
     def follow_up_dropped(self, port, head, expected):
         cover.hit("egress/follow_up_dropped")
