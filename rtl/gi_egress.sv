@@ -328,6 +328,7 @@ module gi_egress
     .hold_follow_up (hold_follow_up),
     .handle         (hold_handle),
     .dest_mask      (hold_dest_mask),
+    .stamp          (hold_fields.in_stamp),
     .cf_in          (hold_fields.cf_in),
     .link_delay     (hold_fields.link_delay),
     .early_decided  (early_decided),

@@ -4,8 +4,9 @@
 // until no residence write of the port is outstanding and its own header check is decided,
 // then reads its slot, and on a hit the corrected field is summed in two stages before it may
 // start. Every Follow_Up copy with a handle sends exactly one read or release unless it is too
-// old, in which case it sends nothing and is dropped where it would read. A copy that sees the
-// link down while its read is in flight leaves discarded.
+// old when it would send it, in which case it sends nothing and is dropped where it would read.
+// A residence write too old when it resolves stores nothing. A copy that sees the link down
+// while its read is in flight leaves discarded.
 
 module gi_egress_follow
   import gi_pkg::*;
@@ -26,6 +27,7 @@ module gi_egress_follow
   input  logic                   hold_follow_up,
   input  gi_handle_t             handle,
   input  logic [NumPorts-1:0]    dest_mask,
+  input  logic [FrtW-1:0]        stamp,
   input  logic [CfW-1:0]         cf_in,
   input  logic [LinkDelayW-1:0]  link_delay,
   input  logic                   early_decided,
@@ -81,6 +83,7 @@ module gi_egress_follow
   typedef struct packed {
     gi_handle_t handle;
     logic [NumPorts-1:0] dest_mask;
+    logic [FrtW-1:0] stamp;
   } copy_t;
 
   typedef struct packed {
@@ -93,9 +96,36 @@ module gi_egress_follow
     logic [CfW-1:0] value;
   } sum_t;
 
+  // Age of a copy, frt_lead less its record stamp, as the borrow of the low halves and the
+  // difference of the high halves. The borrow is applied inside the range test, which needs no
+  // carry chain.
+  typedef struct packed {
+    logic borrow;
+    logic [AgeHalfW-1:0] high;
+  } age_t;
+
+  function automatic age_t age_halves(input logic [FrtW-1:0] lead, input logic [FrtW-1:0] record_stamp);
+    logic [AgeHalfW:0] low;
+    low = {1'b0, lead[AgeHalfW-1:0]} - {1'b0, record_stamp[AgeHalfW-1:0]};
+    return '{borrow: low[AgeHalfW], high: lead[FrtW-1:AgeHalfW] - record_stamp[FrtW-1:AgeHalfW]};
+  endfunction
+
+  // In range when bits 63:40 of the difference are all zeros or all ones. The borrow changes
+  // them only when bits 39:32 of the high difference are zero.
+  function automatic logic age_out(input age_t age);
+    logic [AgeTopW-1:0] top;
+    logic wraps;
+    top   = age.high[AgeHalfW-1:AgeMidW];
+    wraps = age.borrow && (age.high[AgeMidW-1:0] == '0);
+    return !((top == '0) || (wraps ? (top == AgeTopW'(1)) : (top == '1)));
+  endfunction
+
   // Residence writes. The copy, its result and its verdict each wait in a queue of their own,
   // in frame order, and the write is decided once all three are there.
   logic result_mine;
+  logic head_changed;
+  age_t head_age;
+  logic head_expired;
   logic copy_empty;
   logic result_empty;
   logic verdict_empty;
@@ -115,10 +145,10 @@ module gi_egress_follow
   logic [$clog2(QueueDepth+1)-1:0] verdict_count;
 
   assign result_mine = rtc_rsp_valid && (rtc_rsp.port == PortW'(PortIndex)) && (rtc_rsp.kind == RtcResidence);
-  assign copy_in     = '{handle: handle, dest_mask: dest_mask};
+  assign copy_in     = '{handle: handle, dest_mask: dest_mask, stamp: stamp};
   assign result_in   = '{poison: rtc_rsp.poison, value: rtc_rsp.value};
-  assign resolve     = !copy_empty && !result_empty && !verdict_empty;
-  assign store       = resolve && verdict_head && !result_head.poison;
+  assign resolve     = !copy_empty && !result_empty && !verdict_empty && !head_changed;
+  assign store       = resolve && verdict_head && !result_head.poison && !head_expired;
 
   gi_fifo #(
     .T    (copy_t),
@@ -173,31 +203,32 @@ module gi_egress_follow
     end
   end
 
-  // Age of a Follow_Up copy, frt_lead of its handover cycle a, which is S(a + RL), less its
-  // record stamp. The handover cycle registers the borrow of the low halves and the difference
-  // of the high halves. The borrow is applied inside the range test, which needs no carry chain
-  // and is ready in the next cycle, the first in which the copy can settle.
-  logic [AgeHalfW:0] age_low;
-  logic age_borrow;
-  logic [AgeHalfW-1:0] age_high;
-  logic [AgeTopW-1:0] age_top;
-  logic age_wraps;
-  logic expired;
-
-  assign age_low = {1'b0, frt_lead[AgeHalfW-1:0]} - {1'b0, take_stamp[AgeHalfW-1:0]};
-
-  always_ff @(posedge clk) begin
-    if (take_follow_up) begin
-      age_borrow <= age_low[AgeHalfW];
-      age_high   <= frt_lead[FrtW-1:AgeHalfW] - take_stamp[FrtW-1:AgeHalfW];
+  // Age of the head copy, taken every cycle and used one cycle later. The register follows the
+  // head with a cycle's delay, so a resolve waits one cycle after the head changes.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_changed <= 1'b0;
+    end else begin
+      head_changed <= resolve || (residence_start && copy_empty);
     end
   end
 
-  // In range when bits 63:40 of the difference are all zeros or all ones. The borrow changes
-  // them only when bits 39:32 of the high difference are zero.
-  assign age_top   = age_high[AgeHalfW-1:AgeMidW];
-  assign age_wraps = age_borrow && (age_high[AgeMidW-1:0] == '0);
-  assign expired   = !((age_top == '0) || (age_wraps ? (age_top == AgeTopW'(1)) : (age_top == '1)));
+  always_ff @(posedge clk) begin
+    head_age <= age_halves(frt_lead, copy_head.stamp);
+  end
+
+  assign head_expired = age_out(head_age);
+
+  // Age of the Follow_Up copy, taken every cycle and used one cycle later. The hold register
+  // has its record stamp only from the cycle after the take.
+  age_t follow_age;
+  logic expired;
+
+  always_ff @(posedge clk) begin
+    follow_age <= age_halves(frt_lead, take_follow_up ? take_stamp : stamp);
+  end
+
+  assign expired = age_out(follow_age);
 
   // Follow_Up copy in the hold register
   follow_e state;
@@ -414,11 +445,18 @@ module gi_egress_follow
   a_follow_up_waits :
   assert property (@(posedge clk) disable iff (!rst_n) (state != FollowIdle) |-> hold_follow_up);
 
-  // Whole age of the copy in the hold register, taken at its handover
+  // Whole age rule on frt_lead of the cycle before, against the stamp of the record taken
   localparam longint AgeLimit = longint'(1) <<< AgeLimitW;
 
+  function automatic logic age_in_limit(input logic [FrtW-1:0] lead, input logic [FrtW-1:0] record_stamp);
+    longint age;
+    age = longint'(lead - record_stamp);
+    return (age >= -AgeLimit) && (age < AgeLimit);
+  endfunction
+
   logic age_taken;
-  logic [FrtW-1:0] age_whole;
+  logic [FrtW-1:0] taken_stamp;
+  logic [FrtW-1:0] lead_before;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -431,18 +469,27 @@ module gi_egress_follow
   end
 
   always_ff @(posedge clk) begin
+    lead_before <= frt_lead;
     if (take_follow_up) begin
-      age_whole <= frt_lead - take_stamp;
+      taken_stamp <= take_stamp;
     end
   end
 
-  logic age_in_limit;
+  logic follow_in_limit;
+  logic head_in_limit;
 
-  assign age_in_limit = (longint'(age_whole) >= -AgeLimit) && (longint'(age_whole) < AgeLimit);
+  assign follow_in_limit = age_in_limit(lead_before, taken_stamp);
+  assign head_in_limit   = age_in_limit(lead_before, copy_head.stamp);
 
-  // The age test is ready by the time the copy settles, and it gives the rule on the whole difference
+  // A copy settles, and a residence write resolves, with the rule on the cycle before for its own record
   a_age_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) settled |-> age_taken && (expired == !age_in_limit));
+  assert property (@(posedge clk) disable iff (!rst_n) settled |-> age_taken && (expired == !follow_in_limit));
+
+  a_residence_age_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) resolve |-> head_expired == !head_in_limit);
+
+  a_residence_expired_unstored :
+  assert property (@(posedge clk) disable iff (!rst_n) resolve && head_expired |-> !store);
 
   // A copy too old sends nothing to the tracker, and where it would read it is dropped as on a miss
   a_expired_silent :
