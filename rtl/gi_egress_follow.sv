@@ -220,15 +220,28 @@ module gi_egress_follow
   assign head_expired = age_out(head_age);
 
   // Age of the Follow_Up copy, taken every cycle and used one cycle later. The hold register
-  // has its record stamp only from the cycle after the take.
-  age_t follow_age;
+  // has its record stamp only from the cycle after the take, so the take cycle works on the
+  // fabric's stamp in a register of its own. The choice between the two is made after the
+  // registers, which keeps the take decode off the subtracts.
+  age_t take_age;
+  age_t hold_age;
+  logic took_q;
   logic expired;
 
   always_ff @(posedge clk) begin
-    follow_age <= age_halves(frt_lead, take_follow_up ? take_stamp : stamp);
+    take_age <= age_halves(frt_lead, take_stamp);
+    hold_age <= age_halves(frt_lead, stamp);
   end
 
-  assign expired = age_out(follow_age);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      took_q <= 1'b0;
+    end else begin
+      took_q <= take_follow_up;
+    end
+  end
+
+  assign expired = age_out(took_q ? take_age : hold_age);
 
   // Follow_Up copy in the hold register
   follow_e state;
