@@ -208,9 +208,9 @@ case, and a release carries none. The tracker's layout also misses `make pnr` on
 - The scoreboard does not judge the start slot of a Follow_Up copy with a handle against the earliest slot that the
   start rule of the specification gives it, and it lets a fall discard such a copy up to the start of the frame
   behind it.
-- The tracker model places a Follow_Up copy's slot operation anywhere from the copy's handover on, not in the cycle of
-  its slot read that the start rule gives, so an operation on the same entry in that window may count `trk_stale` in
-  the model or not. `top/test_stale_handle` takes the read to come within 200 cycles of the handover and checks
+- The tracker model places a Follow_Up copy's slot operation, and the age test made for it, anywhere from the copy's
+  handover on, not in the cycle of its slot read that the start rule gives, so an operation on the same entry in that
+  window may count `trk_stale` in the model or not. `top/test_stale_handle` takes the read to come within 200 cycles of the handover and checks
   `trk_stale` exactly.
 - The peer-delay model infers a generated frame discarded for a down link from the frame that does not come, when the
   link was down between the request's record (or the request's due cycle) and the next generated frame of the port.
