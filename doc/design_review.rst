@@ -145,3 +145,52 @@ Second review
        free-running stamp without it for peer delay.
      - residence part: ``top/test_pair.pair_calibrated`` with asymmetry set; peer-delay part: ``top/test_pdelay``
        with random asymmetry on every port
+
+Handle review
+-------------
+
+The widening of the tracker handle and the age limit of a copy's tracker operations were reviewed in the same way,
+by a reviewer who had only the requirements and the changed sections of the specification. The first row is the
+fault that led to the change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 6 30 30
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HR1
+     - A Sync copy held in the fabric while its entry retired, with its Follow_Up sent to other ports, met the same
+       handle again after 16 more allocations of the entry and stamped an unrelated Sync's slot. A Follow_Up copy held
+       past its entry's aging read such a slot in the same way.
+     - high
+     - The generation is 23 bits, and at most one entry is allocated per cycle, so a handle repeats no sooner than
+       2^23 cycles after its allocation. A copy acts on the tracker only within 2^40 (2^24 ns) of its ingress stamp.
+     - ``top/test_stale_handle.held_sync_after_reallocation`` and ``held_follow_up_after_aging``: the failing run
+       and its aging variant, the held copy stale and the later Follow_Up copy bit for bit
+   * - HR2
+     - The age was first tested at a Follow_Up copy's handover. A MAC that withholds its grants, also inside a frame,
+       can then hold the copy, or a Sync copy's residence write, for seconds before it reaches the tracker.
+     - high
+     - The age is tested in the cycle before the operation is sent, for the Follow_Up copy's read or release and for
+       the residence write alike.
+     - the assertions ``a_age_ready`` and ``a_residence_age_ready`` of the egress path in every run, which compare the
+       test with the whole 64-bit rule. No test reaches the limit (see the known issues of the README).
+   * - HR3
+     - A copy queued in the fabric across a reset of the engine meets the first allocation of its entry after the
+       reset.
+     - medium
+     - None needed: the fabric discards the metadata of every frame it queued before the reset, so such a copy has no
+       handle. The specification now says so beside the handle rule.
+     - ``top/test_reset.reset_mid_traffic`` and ``reset_every_unit``, whose fabric drops the metadata of queued frames
+   * - HR4
+     - With aging off, an entry whose Follow_Up copy is past the age limit never retires, because the copy sends no
+       release.
+     - low
+     - None: such an entry is kept as one whose Follow_Up never comes, and aging is what frees both. The
+       specification states it.
+     - the specification's rule, with no test, because no test reaches the age limit
+
