@@ -185,7 +185,8 @@ fault that led to the change.
      - medium
      - None needed: the fabric discards the metadata of every frame it queued before the reset, so such a copy has no
        handle. The specification now says so beside the handle rule.
-     - ``top/test_reset.reset_mid_traffic`` and ``reset_every_unit``, whose fabric drops the metadata of queued frames
+     - ``top/test_reset.reset_mid_traffic`` and ``reset_every_unit``, whose fabric model drops every frame it queued
+       before the reset, metadata and all
    * - HR4
      - With aging off, an entry whose Follow_Up copy is past the age limit never retires, because the copy sends no
        release.
