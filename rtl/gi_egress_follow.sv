@@ -64,10 +64,15 @@ module gi_egress_follow
   localparam int unsigned HalfW = CfW / 2;
   localparam int unsigned LowSumW = HalfW + 2;
   localparam int unsigned HighSumW = HalfW + 2;
-  localparam int unsigned AgeHalfW = FrtW / 2;
   localparam int unsigned AgeLimitW = ResidenceLimitW;
-  localparam int unsigned AgeTopW = FrtW - AgeLimitW;
-  localparam int unsigned AgeMidW = AgeLimitW - AgeHalfW;
+  localparam int unsigned AgePartW = 16;
+  localparam int unsigned AgeParts = FrtW / AgePartW;
+  localparam int unsigned AgeEdgePart = AgeLimitW / AgePartW;
+  localparam int unsigned AgeEdgeBit = AgeLimitW % AgePartW;
+
+  if (AgeEdgeBit == 0 || FrtW % AgePartW != 0) begin : g_age_layout
+    $error("gi_egress_follow: the age limit must fall inside a part of the stamp");
+  end
 
   typedef enum logic [2:0] {
     FollowIdle,
@@ -96,28 +101,46 @@ module gi_egress_follow
     logic [CfW-1:0] value;
   } sum_t;
 
-  // Age of a copy, frt_lead less its record stamp, as the borrow of the low halves and the
-  // difference of the high halves. The borrow is applied inside the range test, which needs no
-  // carry chain.
+  // Age of a copy, frt_lead less its record stamp, as 16-bit differences with their borrows. The
+  // fabric's stamp reaches a subtract straight from the port, so no subtract is wider than a
+  // part, and the borrows are applied inside the range test, which needs no carry chain.
   typedef struct packed {
-    logic borrow;
-    logic [AgeHalfW-1:0] high;
+    logic [AgeParts-1:0] borrow;
+    logic [AgeParts-1:0][AgePartW-1:0] part;
   } age_t;
 
-  function automatic age_t age_halves(input logic [FrtW-1:0] lead, input logic [FrtW-1:0] record_stamp);
-    logic [AgeHalfW:0] low;
-    low = {1'b0, lead[AgeHalfW-1:0]} - {1'b0, record_stamp[AgeHalfW-1:0]};
-    return '{borrow: low[AgeHalfW], high: lead[FrtW-1:AgeHalfW] - record_stamp[FrtW-1:AgeHalfW]};
+  function automatic age_t age_parts(input logic [FrtW-1:0] lead, input logic [FrtW-1:0] record_stamp);
+    age_t age;
+    logic [AgePartW:0] difference;
+    for (int index = 0; index < AgeParts; index++) begin
+      difference = {1'b0, lead[index*AgePartW+:AgePartW]} - {1'b0, record_stamp[index*AgePartW+:AgePartW]};
+      age.borrow[index] = difference[AgePartW];
+      age.part[index] = difference[AgePartW-1:0];
+    end
+    return age;
   endfunction
 
-  // In range when bits 63:40 of the difference are all zeros or all ones. The borrow changes
-  // them only when bits 39:32 of the high difference are zero.
+  // In range when the bits from the limit up are all zeros or all ones. A part less its borrow
+  // in is zero when it is the borrow, and all ones when it is the borrow less one.
   function automatic logic age_out(input age_t age);
-    logic [AgeTopW-1:0] top;
-    logic wraps;
-    top   = age.high[AgeHalfW-1:AgeMidW];
-    wraps = age.borrow && (age.high[AgeMidW-1:0] == '0);
-    return !((top == '0) || (wraps ? (top == AgeTopW'(1)) : (top == '1)));
+    logic [AgeParts-1:0] borrow_in;
+    logic edge_in;
+    logic [AgePartW-AgeEdgeBit-1:0] edge_field;
+    logic zeros;
+    logic ones;
+    borrow_in[0] = 1'b0;
+    for (int index = 1; index < AgeParts; index++) begin
+      borrow_in[index] = age.borrow[index-1] || (borrow_in[index-1] && (age.part[index-1] == '0));
+    end
+    edge_in = borrow_in[AgeEdgePart] && (age.part[AgeEdgePart][AgeEdgeBit-1:0] == '0);
+    edge_field = age.part[AgeEdgePart][AgePartW-1:AgeEdgeBit];
+    zeros = edge_in ? (edge_field == (AgePartW - AgeEdgeBit)'(1)) : (edge_field == '0);
+    ones = edge_in ? (edge_field == '0) : (edge_field == '1);
+    for (int index = AgeEdgePart + 1; index < AgeParts; index++) begin
+      zeros = zeros && (borrow_in[index] ? (age.part[index] == AgePartW'(1)) : (age.part[index] == '0));
+      ones  = ones && (borrow_in[index] ? (age.part[index] == '0) : (age.part[index] == '1));
+    end
+    return !(zeros || ones);
   endfunction
 
   // Residence writes. The copy, its result and its verdict each wait in a queue of their own,
@@ -214,7 +237,7 @@ module gi_egress_follow
   end
 
   always_ff @(posedge clk) begin
-    head_age <= age_halves(frt_lead, copy_head.stamp);
+    head_age <= age_parts(frt_lead, copy_head.stamp);
   end
 
   assign head_expired = age_out(head_age);
@@ -229,8 +252,8 @@ module gi_egress_follow
   logic expired;
 
   always_ff @(posedge clk) begin
-    take_age <= age_halves(frt_lead, take_stamp);
-    hold_age <= age_halves(frt_lead, stamp);
+    take_age <= age_parts(frt_lead, take_stamp);
+    hold_age <= age_parts(frt_lead, stamp);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
