@@ -299,13 +299,14 @@ Egress stream and metadata
 --------------------------
 
 The fabric sends frames realigned to lane 0, each with ``fab_tx_meta_valid`` and ``fab_tx_meta`` on its first beat.
-Every beat of a frame but the last carries all 8 bytes, because the engine counts wire time from whole beats.
-The metadata is the frame's ingress record as the engine sent it, with the destination mask. Within a frame the fabric
-must present a beat in every cycle in which ``fab_tx_tready`` is high, from the first beat to the last, because the MAC
+Every beat of a frame but the last carries all 8 bytes, because the engine counts wire time from whole beats. The
+metadata is the frame's ingress record as the engine sent it, with the destination mask. Within a frame the fabric must
+present a beat in every cycle in which ``fab_tx_tready`` is high, from the first beat to the last, because the MAC
 cannot pause a frame on the wire. A missing beat is a protocol violation. The engine then counts ``tx_fabric_underrun``
 and poisons the frame, and its assertions flag the violation in simulation. The granted slot of the missing beat, or of
-the beat before it, stays empty, unless the engine already holds the late beat ahead of that slot. Such a frame may leave with its correctionField already rewritten, and may then
-also advance ``tx_corrected``, because the beats ahead of the gap have left before it is seen.
+the beat before it, stays empty, unless the engine already holds the late beat ahead of that slot. Such a frame may
+leave with its correctionField already rewritten, and may then also advance ``tx_corrected``, because the beats ahead of
+the gap have left before it is seen.
 
 A first beat without ``fab_tx_meta_valid`` (other than after reset, where such beats are ignored) passes its frame
 untouched and counts ``tx_metadata_missing``.
@@ -425,10 +426,11 @@ Otherwise the new correctionField is::
 
    CF_out = sat64( RHE( CF_in + R * rr / 2^40 + LD ) )
 
-where ``CF_in`` is the record's ``cf_in``, ``LD`` the record's ``link_delay``, ``RHE`` rounds the exact rational value to the nearest integer with ties
-to the even integer, and ``sat64`` clamps to ``[-2^63, 2^63 - 1]``. The sum is exact up to the single rounding. For
-example, ``R = 1,000,000`` and ``rr = 2^40 + 2^19`` (ratio ``1 + 2^-21``) give ``R * rr / 2^40 = 1,000,000.476837...``,
-so with ``CF_in = 0`` and ``LD = 0`` the result is 1,000,000. A product of exactly ``x.5`` rounds to the even neighbour.
+where ``CF_in`` is the record's ``cf_in``, ``LD`` the record's ``link_delay``, ``RHE`` rounds the exact rational value
+to the nearest integer with ties to the even integer, and ``sat64`` clamps to ``[-2^63, 2^63 - 1]``. The sum is exact up
+to the single rounding. For example, ``R = 1,000,000`` and ``rr = 2^40 + 2^19`` (ratio ``1 + 2^-21``) give
+``R * rr / 2^40 = 1,000,000.476837...``, so with ``CF_in = 0`` and ``LD = 0`` the result is 1,000,000. A product of
+exactly ``x.5`` rounds to the even neighbour.
 
 A correction that saturates is written as the clamp value and advances ``tx_saturated``. A poisoned frame is never
 counted as saturated.
@@ -708,10 +710,10 @@ completed two-step exchange whose ``t3`` is not zero takes part, with the respon
    nRR = floor( (t3c - t3a) * 2^40 / (t4 - t4a) )
 
 and becomes the next anchor. The size in force when the engine takes each exchange decides whether it ends the window.
-Disabling and enabling the requester keeps the anchor and the count. A ratio outside ``[2^39, 3 * 2^39)`` is
-discarded and advances ``pdly_discarded``. An exchange whose responder sourcePortIdentity differs from the anchor's restarts the window with itself as the anchor.
-Until a ratio is measured, ``nRR`` is exactly 1.0 (2^40). The new ``nRR`` applies to samples of later exchanges. The
-meanLinkDelay, its valid bit and ``nRR`` read in ``MEAN_LINK_DELAY`` and ``NRR``.
+Disabling and enabling the requester keeps the anchor and the count. A ratio outside ``[2^39, 3 * 2^39)`` is discarded
+and advances ``pdly_discarded``. An exchange whose responder sourcePortIdentity differs from the anchor's restarts the
+window with itself as the anchor. Until a ratio is measured, ``nRR`` is exactly 1.0 (2^40). The new ``nRR`` applies to
+samples of later exchanges. The meanLinkDelay, its valid bit and ``nRR`` read in ``MEAN_LINK_DELAY`` and ``NRR``.
 
 Timing
 ~~~~~~
@@ -781,12 +783,12 @@ From the pairs it measures the domain's rate ratio to the grandmaster and, for t
 steers the PHC.
 
 A Sync or Follow_Up takes part when it is received on the upstream port of a valid domain entry, with class Ptp, that
-domain's index and a stamp. A one-step Sync forms a pair by itself with ``t1 = originTimestamp + CF_sync``. A
-two-step Sync is held until a Follow_Up with its sequenceId and sourcePortIdentity arrives, which forms the pair
-with ``t1 = preciseOriginTimestamp + CF_sync + CF_follow_up``. A domain holds one two-step Sync, and a newer two-step
-Sync replaces it (a one-step Sync leaves it). A Follow_Up that matches no held Sync is ignored. Timestamps are read as under peer delay, so ``t1`` is
-in 2^-16 ns. The pair's receive stamps are those of its Sync: the FRT stamp ``T_in`` without the asymmetry for the
-rate ratio, and the PHC stamp, which includes the asymmetry, for the offset.
+domain's index and a stamp. A one-step Sync forms a pair by itself with ``t1 = originTimestamp + CF_sync``. A two-step
+Sync is held until a Follow_Up with its sequenceId and sourcePortIdentity arrives, which forms the pair with
+``t1 = preciseOriginTimestamp + CF_sync + CF_follow_up``. A domain holds one two-step Sync, and a newer two-step Sync replaces
+it (a one-step Sync leaves it). A Follow_Up that matches no held Sync is ignored. Timestamps are read as under peer
+delay, so ``t1`` is in 2^-16 ns. The pair's receive stamps are those of its Sync: the FRT stamp ``T_in`` without the
+asymmetry for the rate ratio, and the PHC stamp, which includes the asymmetry, for the offset.
 
 Rate ratio
 ~~~~~~~~~~
