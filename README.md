@@ -125,38 +125,36 @@ each step are listed in [tools/README.rst](tools/README.rst).
 | peer-delay timeouts (`make test`, `top/test_pdelay_timeouts`) | a two-step neighbour withholding 3 of 7 follow-ups, and one sending them about 1,500 cycles late, with a timeout of 1,000 cycles: `pdly_timeouts`, its status bit and `irq` first set 1,004 cycles after the request's grant, no measurement and no `pdly_exchanges` from a broken exchange, each late follow-up discarded, on both simulators | a timeout for each broken exchange and no measurement from it |
 | link-down probes (`make probes`) | 8 planted faults moving the discard one cycle or one frame early or late, 8 caught by one case of `top/test_link` each (`link_window_edges` 7, `link_down_in_flight` 1) | every probe caught |
 | mutants (`make mutants`, `make formal`) | 36 rows: 27 killed (each by the one case of its filter), 8 proved equivalent in `make formal` (not simulated), 1 waived | every row killed or proved equivalent, at most two waived |
-| line and branch coverage under Verilator (`make coverage`) | lines / branches: parse 99.3% / 100%, egress 98.6% / 99.3%, patch 94.9% / 97.6%, rtc 100% / 100%, trk 100% / 98.9%, pdly 96.7% / 98.1%, servo 96.7% / 95.5%, phc 97.3% / 100%, regs 97.8% / 98.4%, common 97.2% / 97.8%; whole block 97.9% / 98.2% | 90% of lines and branches in every unit |
+| line and branch coverage under Verilator (`make coverage`) | lines / branches: parse 99.3% / 100%, egress 98.8% / 98.8%, patch 94.9% / 97.6%, rtc 100% / 100%, trk 100% / 98.9%, pdly 96.7% / 98.2%, servo 96.7% / 95.5%, phc 97.3% / 100%, regs 97.8% / 98.4%, common 97.2% / 97.8%; whole block 98.0% / 98.1% | 90% of lines and branches in every unit |
 | cover points (`make coverage`) | 284 of 286 bins hit on both simulators, the 2 others (low saturation) unreachable and listed with their reason | every bin hit |
 
 `make ci` prints the wall-clock and the CPU time of every step, and `make test` those of every run and Verilator
 build. The last `.ci/run`, on a clean clone with an empty HOME on 8 cores and an otherwise idle machine, passed in
-26 min 15 s (1,575 s, of which `make ci` took 1,571 s): 306 test cases passed, 0 failed and none known, coverage at
-target, every proof passed, the 36 mutant rows and the 8 probes judged. All steps start together and share one pool
-of 8 job slots:
+11 min 49 s (of which `make ci` took 706 s): 314 test cases passed, 0 failed and none known, coverage at target,
+every proof passed, the 36 mutant rows and the 8 probes judged. All steps start together and share one pool of 8 job
+slots:
 
 | Step | Wall-clock time | CPU time |
 |---|---|---|
-| lint | 24 s | 25 s |
-| test (5 Verilator models, then 142 runs on the two simulators) | 1,565 s | 9,955 s |
-| coverage | 6 s | 5 s |
-| elab | 3 s | 3 s |
-| formal (6 unit proofs and 8 mutant proofs) | 529 s | 902 s |
-| mutants (28 rows simulated with 15 baselines, 8 left to their proofs) | 429 s | 856 s |
-| probes (8 rows, each one case of `top/test_link`, with 2 baselines) | 107 s | 185 s |
+| lint | 14 s | 15 s |
+| test (5 Verilator models, then 142 runs on the two simulators) | 703 s | 4,296 s |
+| coverage | 3 s | 3 s |
+| elab | 2 s | 2 s |
+| formal (6 unit proofs and 8 mutant proofs) | 412 s | 612 s |
+| mutants (28 rows simulated, 8 left to their proofs) | 222 s | 421 s |
+| probes (8 rows, each one case of `top/test_link`) | 51 s | 90 s |
 
-The Verilator models at -O1 took 1,268 CPU seconds (two engines 484 s, top level 333 s, underrun 306 s, rtc 80 s,
-tracker 65 s). The test runs took 6,495 CPU seconds on the simulator and 2,190 under Verilator; the longest were the
-four `top/test_servo_lock` modules (294 to 316 s on the simulator), `top/test_pdelay` (291 s) and
-`top/test_stress_peers` (280 s on the simulator, 90 s under Verilator). Two earlier runs of `.ci/run` on the same 8
-cores, with the same tests and only testbench and runner changes between them, took 26 min 25 s and 31 min 20 s. In
-the slower one the simulator runs took 7,004 CPU seconds against 5,518 in the faster, for the same cycles, so the
-time of a run moves by a fifth with the speed of the machine at the time. The proof of mutant M026 (9 minutes on one
-core in the last run, 11 in the one before) ends the formal step. Only the top level of each Verilator model is
-public, because the testbenches touch no signal below it: with every signal public, a run of `top/test_meet` took 96
-CPU seconds against 32. The top-level model built at -Os, Verilator's default, took 908 CPU seconds and ran
-`top/test_pair` no faster than the one at -O1, while one at -O0 built in 259 s and ran it three times slower (both
-measured with every signal public). Test and mutant runs stop at 1,800 CPU seconds, and at two hours of wall-clock
-time only against a hang.
+The Verilator models at -O1 took 724 CPU seconds (two engines 285 s, underrun 182 s, top level 176 s, rtc 42 s,
+tracker 39 s). The test runs took 2,390 CPU seconds on the simulator and 1,179 under Verilator; the longest were
+`top/test_stress_peers` (163 s on the simulator), `top/test_stress` (145 s) and `top/test_wire.line_rate_all_ports`
+(122 s). The run before this one, on the same 8 cores with 306 test cases, took 26 min 15 s, with 9,955 CPU seconds
+for the test step, so the speed of the machine at the time moves the time of a run by more than a factor of two, as
+it had moved it by a fifth between two earlier runs. Only the top level of each Verilator model is public, because
+the testbenches touch no signal below it: with every signal public, a run of `top/test_meet` took 96 CPU seconds
+against 32. The top-level model built at -Os, Verilator's default, took 908 CPU seconds and ran `top/test_pair` no
+faster than the one at -O1, while one at -O0 built in 259 s and ran it three times slower (both measured with every
+signal public). Test and mutant runs stop at 1,800 CPU seconds, and at two hours of wall-clock time only against a
+hang.
 
 ## Release
 
@@ -196,11 +194,11 @@ seed 0 but missed in seed 1 on three paths (see the known issues), and a release
   +43.7 ps, and hold at the fast corner in `gi_pdly`, +2.8 ps) have not been checked over other seeds. `gi_phc`,
   `gi_rtc`, `gi_servo` and `gi_regs` were not laid out again after the shared package changed, because their logic
   did not change.
-- `.ci/run` needs about 200 CPU-minutes (11,931 CPU seconds over its steps in the last run), which 8 idle cores did in
-  26 minutes. The same run took 31 min 20 s once on the same machine, when its simulator runs took a fifth more CPU
-  time, and a machine with fewer free cores takes longer in proportion, so a run can pass the half hour the
-  requirement aims at. Over half of it is the runs on the simulator (6,495 CPU seconds in the last run), whose Python
-  testbench steps every cycle in coroutines, the fabric sources and sinks among them.
+- `.ci/run` took 5,439 CPU seconds over its steps in the last run, which 8 idle cores did in 12 minutes, but the run
+  before it needed 11,931 CPU seconds and 26 minutes on the same cores, and a machine with fewer free cores takes
+  longer in proportion, so a run can pass the half hour the requirement aims at. The largest part is the runs on the
+  simulator (2,390 CPU seconds in the last run), whose Python testbench steps every cycle in coroutines, the fabric
+  sources and sinks among them.
 - The underrun suite keeps a Verilator model of its own, built with `GI_ALLOW_UNDERRUN`, which costs 5.5 CPU-minutes.
   A plusarg with `$assertoff` on the underrun assertions cannot replace the define, because Verilator 5.052 ignores
   the scope of `$assertoff` and switches off every assertion.
