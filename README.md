@@ -164,12 +164,12 @@ seed 0 but missed in seed 1 on three paths (see the known issues), and a release
 
 ## Known issues
 
-- Timing at 425 MHz is met in synthesis seed 0 (`make synth`, slow corner, netlist timing, +124.0 ps) and missed in
-  seed 1 (`make synth SYNTH_SEED=1`, -145.9 ps) on three paths whose RTL the last change did not touch: the take of a
-  fabric beat into the egress header walk (-145.9 ps) and the beat select of a generated frame (-99.1 ps), where nets
-  of 60 to 140 loads stay unbuffered in the netlist, and the residence subtraction of the correction pipeline
-  (-41.3 ps, +257.8 ps in seed 0). The layout estimate meets the clock in both seeds (+40.0 and +2.8 ps), and the
-  units laid out alone meet it, but the paths are not fixed. A run of seed 1 with `SYNTH_EFFORT=high` missed by 83.9 ps.
+- Timing at 425 MHz is met in synthesis seed 0 (`make synth`, slow corner, netlist timing, +124.0 ps) and missed in seed
+  1 (`make synth SYNTH_SEED=1`, -145.9 ps) on three paths outside the tracker and the age test: the take of a fabric
+  beat into the egress header walk (-145.9 ps) and the beat select of a generated frame (-99.1 ps), where nets of 60 to
+  140 loads stay unbuffered in the netlist, and the residence subtraction of the correction pipeline (-41.3 ps, +257.8
+  ps in seed 0). The layout estimate meets the clock in both seeds (+40.0 and +2.8 ps), and the units laid out alone
+  meet it, but the paths are not fixed. A run of seed 1 with `SYNTH_EFFORT=high` missed by 83.9 ps.
 - The gate-level run (`make gates`) covers one short test of about 800 cycles, because the netlist simulates at
   about one cycle a second. Of the twelve macro models only `fakeram_256x64` and `fakeregfile_128x64` are placed in
   the netlist, and the register file's X for a read of the word written at the same edge is checked only by the
