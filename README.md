@@ -171,7 +171,7 @@ seed 0 but missed in seed 1 on three paths (see the known issues), and a release
   ps in seed 0). The layout estimate meets the clock in both seeds (+40.0 and +2.8 ps), and the units laid out alone
   meet it, but the paths are not fixed. A run of seed 1 with `SYNTH_EFFORT=high` missed by 83.9 ps.
 - The gate-level run (`make gates`) covers one short test of about 800 cycles, because the netlist simulates at
-  about one cycle a second. Of the twelve macro models only `fakeram_256x64` and `fakeregfile_128x64` are placed in
+  one to two cycles a second. Of the twelve macro models only `fakeram_256x64` and `fakeregfile_128x64` are placed in
   the netlist, and the register file's X for a read of the word written at the same edge is checked only by the
   directed check of the models.
 - Synthesis turns 2,002 register bits that only ever hold one value into constants and takes those without a reset
