@@ -694,23 +694,8 @@ module gi_pdly_port
   assert property (@(posedge clk) disable iff (!rst_n) resp_state_q != RespIdle |-> !request_empty);
 
   // Metadata holds while a frame waits
-  logic stalled_q;
-  gi_gen_meta_t gen_meta_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stalled_q <= 1'b0;
-    end else begin
-      stalled_q <= gen_valid && !gen_ready;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    gen_meta_q <= gen_meta;
-  end
-
   a_gen_meta_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) stalled_q |-> gen_meta == gen_meta_q);
+  assert property (@(posedge clk) disable iff (!rst_n) gen_valid && !gen_ready |=> $stable(gen_meta));
 `endif
 
 endmodule
