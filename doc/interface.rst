@@ -389,24 +389,32 @@ frame starts in the first slot granted in cycle ``a + 1`` or later that meets th
 and metadata"). A granted slot whose crossing time is less than 1 ns past the end the rule gives may be skipped, and
 the frame then starts in the next granted slot. Within a frame, the engine presents a beat in every granted slot.
 
-Two kinds of frame have a later earliest slot:
+These frames have a later earliest slot:
 
 * A frame that needs a correction result (a one-step correction, a two-step Sync or Pdelay_Resp with a handle, or a
   generated one-step Pdelay_Resp) starts no earlier than in the slot granted 8 cycles after that of the previous such
   frame of its port. Only a frame shorter than 64 bytes makes this bind.
-* A Follow_Up copy with a handle starts no earlier than in the slot granted in cycle ``s + 6``, where ``s`` is the
-  cycle in which it sends its slot read. That is the first cycle that is at least ``h + 2``, in which no residence
-  write of the port is open, and which follows the cycle in which the frame ahead of it on the port has left. Here
-  ``h`` is the cycle in which the fabric hands over the beat that holds the fourth byte after the copy's PTP header.
+* A Follow_Up copy with a handle that reads its slot starts no earlier than in the slot granted in cycle ``s + 6``,
+  where ``s`` is the cycle in which it sends the read. That is the first cycle that is at least ``h + 2``, in which no
+  residence write of the port is open, and which follows the cycle in which the frame ahead of it on the port has left.
+  Here ``h`` is the cycle in which the fabric hands over the beat that holds the fourth byte after the copy's PTP
+  header.
   A residence write opens when a two-step Sync or Pdelay_Resp copy with a handle starts, and it is closed from cycle
   ``M - 5``, where ``M`` is the cycle of the copy's last beat on ``mac_tx`` (at the latest from ``M - 1`` for a copy
   shorter than 64 bytes). A frame that is sent has left ``RL - 1`` cycles before its last beat is on ``mac_tx``. A
   frame of ``n`` beats that is discarded or dropped has left in the later of the cycle ``d + n - 1``, with ``d`` the
   cycle in which it was decided (see "Counter timing"), and the cycle after its last beat was handed over.
+* A Follow_Up copy with a handle whose headers disagree with its metadata sends its release instead of a read, in
+  the cycle ``s`` that is the first at least ``b + 2`` with no residence write of the port open and after the frame
+  ahead has left, and starts no earlier than in the slot granted in cycle ``s + 1``. Here ``b`` is the cycle in which
+  the fabric hands over the first beat that shows the disagreement: the beat with the PTP header's first byte for
+  messageType or versionPTP, the beat with messageLength, the beat with the fourth byte after the last header the walk
+  reads for a frame that is not PTP or comes over another transport, or the last beat of a frame that ends too early.
 
 For example, with no other traffic, a Follow_Up copy over UDP without VLAN tags that the fabric hands over in cycle
 1,846 and then one beat a cycle has ``h = 1,855`` and sends its read in cycle 1,857, so its first slot is the one
-granted in cycle 1,863, which is slot 1,882.
+granted in cycle 1,863, which is slot 1,882. A Follow_Up copy over Layer 2 whose messageType the fabric changed,
+handed over from cycle 1,845, has ``b = 1,846``, sends its release in cycle 1,848 and starts in slot 1,868.
 
 The egress FRT stamp of a frame placed in slot ``u`` with offset ``o`` on port ``p`` is::
 
@@ -870,9 +878,9 @@ when the pair ends a rate-ratio window (``g + 50`` with ``t1 - t1a`` not positiv
 epoch and starts to form the offset. A pair that then finds the servo disabled, or another slave domain, gives no
 offset and no sample.
 
-A step that the servo commands for a pair taken in cycle ``g`` enters ``Lead(g + 161 + 36 * c + 134 * r)``, with ``c``
+A step that the servo commands for a pair taken in cycle ``g`` enters ``Lead(g + 162 + 36 * c + 134 * r)``, with ``c``
 and ``r`` as above. A step follows the step comparison and no other, so ``c`` is 1 and the step enters
-``Lead(g + 197 + 134 * r)``.
+``Lead(g + 198 + 134 * r)``.
 
 A pair taken earlier holds the engine until the cycle in which it can take the next one. A pair of another domain,
 or a pair of the slave domain that is discarded for its epoch or finds the servo disabled, holds it for 23 cycles. A
@@ -1457,7 +1465,7 @@ sent it.
    * - ``servo_outliers``
      - cycle ``g + 46 + 36 * c + 134 * r``
    * - ``servo_steps``
-     - cycle ``g + 198 + 134 * r``, one cycle after the step enters ``Lead``
+     - cycle ``g + 198 + 134 * r``, the cycle in which the step enters ``Lead``
    * - ``servo_pairs_discarded``
      - cycle ``g + 25 + 134 * r``
    * - ``servo_evt_overflow``
