@@ -21,16 +21,14 @@ module gi_rtc
 
   localparam int unsigned ResidenceW = ResidenceLimitW;
   localparam int unsigned StampHighW = FrtW - ResidenceW;
-  localparam int unsigned ResidencePartW = 10;
-  localparam int unsigned ResidenceParts = ResidenceW / ResidencePartW;
   localparam int unsigned RateOffsetW = RrFracW;
   localparam int unsigned SumW = CfW + 2;
   localparam int unsigned TotalW = SumW + RrFracW;
   localparam int unsigned PartW = 22;
   localparam int unsigned TopW = SumW - 2 * PartW;
   localparam int unsigned RoundBit = RrFracW - 1;
-  localparam int unsigned FracPartW = 10;
-  localparam int unsigned FracParts = RrFracW / FracPartW;
+  localparam int unsigned CarryW = (ResidenceW > RrFracW) ? ResidenceW : RrFracW;
+  localparam int unsigned CarryLevels = $clog2(CarryW);
   localparam int unsigned AddendN = 3;
 
   // Pipeline stage numbers, counted in cycles after the grant
@@ -89,6 +87,33 @@ module gi_rtc
     request_port_q <= granted_port;
   end
 
+  // Carry into every bit of an add, and out of its top, from the generate and propagate
+  // of each bit. The adds of stages 2 and 5 are written as this Kogge-Stone prefix rather
+  // than with an operator, because synthesis otherwise builds them as ripple chains whose
+  // length changes with the seed. Every carry then passes CarryLevels gates.
+  function automatic logic [CarryW:0] carries(input logic [CarryW-1:0] generate_bits,
+                                              input logic [CarryW-1:0] propagate_bits);
+    logic [CarryLevels:0][CarryW-1:0] group_generate;
+    logic [CarryLevels:0][CarryW-1:0] group_propagate;
+
+    group_generate[0]  = generate_bits;
+    group_propagate[0] = propagate_bits;
+    for (int level = 0; level < CarryLevels; level++) begin
+      for (int bit_index = 0; bit_index < CarryW; bit_index++) begin
+        if (bit_index >= (1 << level)) begin
+          group_generate[level+1][bit_index] = group_generate[level][bit_index]
+              || (group_propagate[level][bit_index] && group_generate[level][bit_index-(1<<level)]);
+          group_propagate[level+1][bit_index] = group_propagate[level][bit_index]
+              && group_propagate[level][bit_index-(1<<level)];
+        end else begin
+          group_generate[level+1][bit_index]  = group_generate[level][bit_index];
+          group_propagate[level+1][bit_index] = group_propagate[level][bit_index];
+        end
+      end
+    end
+    return {group_generate[CarryLevels], 1'b0};
+  endfunction
+
   // Stage 2: residence, limits and operands
   logic [ResidenceW:0] residence_low;
   logic [StampHighW-1:0] eg_high;
@@ -100,41 +125,16 @@ module gi_rtc
   logic kind_turnaround;
   logic poison;
 
-  // The 40-bit subtraction runs in four parts side by side, because a single borrow chain
-  // does not fit the clock. A borrow into a part then takes one from its difference, which
-  // flips the bits up to the lowest one set, and passes on when the difference is zero. A
-  // carry-select form is not used, because synthesis merges its two adders back into one chain.
-  function automatic logic [ResidencePartW:0] subtract_part(input logic [ResidencePartW-1:0] minuend,
-                                                            input logic [ResidencePartW-1:0] subtrahend);
-    return {1'b0, minuend} - {1'b0, subtrahend};
-  endfunction
+  logic [ResidenceW-1:0] eg_low;
+  logic [ResidenceW-1:0] in_low;
+  logic [CarryW:0] residence_borrow;
 
-  logic [ResidenceParts-1:0][ResidencePartW:0] residence_part;
-  logic [ResidenceParts:0] residence_borrow;
+  assign eg_low = request_q.eg_stamp[ResidenceW-1:0];
+  assign in_low = request_q.in_stamp[ResidenceW-1:0];
 
-  assign residence_borrow[0] = 1'b0;
-
-  for (genvar part = 0; part < ResidenceParts; part++) begin : g_residence_part
-    logic [ResidencePartW-1:0] difference;
-    logic [ResidencePartW-1:0] zero_below;
-    logic [ResidencePartW-1:0] flip;
-
-    assign residence_part[part] = subtract_part(
-        request_q.eg_stamp[part*ResidencePartW+:ResidencePartW], request_q.in_stamp[part*ResidencePartW+:ResidencePartW]
-    );
-    assign difference = residence_part[part][ResidencePartW-1:0];
-
-    for (genvar bit_index = 0; bit_index < ResidencePartW; bit_index++) begin : g_bit
-      assign zero_below[bit_index] = difference[bit_index:0] == '0;
-    end
-
-    assign flip = {zero_below[ResidencePartW-2:0], 1'b1} & {ResidencePartW{residence_borrow[part]}};
-    assign residence_low[part*ResidencePartW+:ResidencePartW] = difference ^ flip;
-    assign residence_borrow[part+1] = residence_part[part][ResidencePartW]
-                                   || (residence_borrow[part] && zero_below[ResidencePartW-1]);
-  end
-
-  assign residence_low[ResidenceW] = residence_borrow[ResidenceParts];
+  // A bit borrows when it is 0 against a 1, and passes a borrow on when both are equal
+  assign residence_borrow = carries(~eg_low & in_low, ~(eg_low ^ in_low));
+  assign residence_low = {residence_borrow[ResidenceW], eg_low ^ in_low ^ residence_borrow[ResidenceW-1:0]};
 
   assign eg_high = request_q.eg_stamp[FrtW-1:ResidenceW];
   assign in_high = request_q.in_stamp[FrtW-1:ResidenceW];
@@ -255,29 +255,15 @@ module gi_rtc
   logic [SumW-1:0] sum_high_q;
   logic [SumW-1:0] carry_high_q;
 
-  // The fraction adds in four parts side by side, as the residence subtracts. A carry into a
-  // part flips the bits up to the lowest one clear, and passes on when all are set.
-  logic [FracParts:0] low_carry;
+  logic [RrFracW-1:0] fraction_sum;
+  logic [RrFracW-1:0] fraction_carry;
+  logic [CarryW:0] low_carry;
 
-  assign low_carry[0] = 1'b0;
+  assign fraction_sum = tree_sum[RrFracW-1:0];
+  assign fraction_carry = tree_carry[RrFracW-1:0];
+  assign low_carry = carries(fraction_sum & fraction_carry, fraction_sum ^ fraction_carry);
+  assign low = {low_carry[RrFracW], fraction_sum ^ fraction_carry ^ low_carry[RrFracW-1:0]};
 
-  for (genvar part = 0; part < FracParts; part++) begin : g_fraction_part
-    logic [  FracPartW:0] raw;
-    logic [FracPartW-1:0] ones_below;
-    logic [FracPartW-1:0] flip;
-
-    assign raw = {1'b0, tree_sum[part*FracPartW+:FracPartW]} + {1'b0, tree_carry[part*FracPartW+:FracPartW]};
-
-    for (genvar bit_index = 0; bit_index < FracPartW; bit_index++) begin : g_bit
-      assign ones_below[bit_index] = &raw[bit_index:0];
-    end
-
-    assign flip = {ones_below[FracPartW-2:0], 1'b1} & {FracPartW{low_carry[part]}};
-    assign low[part*FracPartW+:FracPartW] = raw[FracPartW-1:0] ^ flip;
-    assign low_carry[part+1] = raw[FracPartW] || (low_carry[part] && ones_below[FracPartW-1]);
-  end
-
-  assign low[RrFracW] = low_carry[FracParts];
   assign odd = tree_sum[RrFracW] ^ tree_carry[RrFracW] ^ low[RrFracW];
   assign round_up = low[RoundBit] && (|low[RoundBit-1:0] || odd);
 
