@@ -69,8 +69,8 @@ module gi_parse
   assign port_cfg = cfg.port[PortIndex];
 
   // Realignment
-  logic  first_in;
-  logic  first_load;
+  logic  select_load;
+  logic  low_load;
   logic  r_valid;
   beat_t r_beat;
   logic  r_first;
@@ -79,17 +79,17 @@ module gi_parse
   gi_parse_align #(
     .beat_t(beat_t)
   ) u_align (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .rx_valid  (rx_valid),
-    .rx_beat   (rx_beat),
-    .rx_error  (rx_error),
-    .first_in  (first_in),
-    .first_load(first_load),
-    .out_valid (r_valid),
-    .out_beat  (r_beat),
-    .out_first (r_first),
-    .out_error (r_error)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rx_valid   (rx_valid),
+    .rx_beat    (rx_beat),
+    .rx_error   (rx_error),
+    .select_load(select_load),
+    .low_load   (low_load),
+    .out_valid  (r_valid),
+    .out_beat   (r_beat),
+    .out_first  (r_first),
+    .out_error  (r_error)
   );
 
   // Header walk and FCS remainder, stage R
@@ -301,8 +301,8 @@ module gi_parse
     .asymmetry     (port_cfg.asymmetry),
     .hist          (hist),
     .tag           (rx_tag),
-    .load_select   (first_in),
-    .load_low      (first_load),
+    .load_select   (select_load),
+    .load_low      (low_load),
     .load_high     (r_valid && r_first),
     .load_final    (w_valid && w_first),
     .stamp_valid   (stamp_valid),

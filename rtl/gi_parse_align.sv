@@ -15,9 +15,9 @@ module gi_parse_align
   input  beat_t rx_beat,
   input  logic  rx_error,
 
-  // First beat of a frame seen this cycle, and first beat loaded into the output this cycle
-  output logic  first_in,
-  output logic  first_load,
+  // Loads of the stamp stages
+  output logic  select_load,
+  output logic  low_load,
 
   output logic  out_valid,
   output beat_t out_beat,
@@ -49,19 +49,20 @@ module gi_parse_align
   // Tail of a lane-4 frame whose last beat had bytes in the upper half, taken from the hold
   logic tail_valid_q;
 
+  logic joined_next;
   logic joined_valid;
   beat_t joined_beat;
   logic tail_start;
   logic upper_bytes;
 
-  assign first_in = rx_valid && first_q;
   assign lane4 = first_q ? (rx_beat.keep[HalfKeepW-1:0] == '0) : lane4_q;
   assign lane4_beat = rx_valid && lane4;
   assign upper_bytes = (rx_beat.keep[KeepW-1:HalfKeepW] != '0);
 
   // Lane-4 beat joined with the held upper half
   always_comb begin
-    joined_valid = rx_valid && lane4_q && !first_q;
+    joined_next = lane4_q && !first_q;
+    joined_valid = rx_valid && joined_next;
     joined_beat.data = {rx_beat.data[HalfW-1:0], hold_data_q};
     joined_beat.keep = {rx_beat.keep[HalfKeepW-1:0], hold_keep_q};
     joined_beat.last = rx_beat.last && !upper_bytes;
@@ -102,7 +103,9 @@ module gi_parse_align
     end
   end
 
-  // Output stage, at most one source per cycle
+  // Output stage, at most one source per cycle. Inside a lane-4 frame the registers take the
+  // joined beat in every cycle, valid or not, and only out_valid looks at rx_valid. rx_valid
+  // arrives late from the MAC and must not steer the wide enables through further logic.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid <= 1'b0;
@@ -121,7 +124,7 @@ module gi_parse_align
         out_beat  <= direct_beat_q;
         out_first <= direct_first_q;
         out_error <= direct_error_q;
-      end else if (joined_valid) begin
+      end else if (joined_next) begin
         out_beat  <= joined_beat;
         out_first <= hold_first_q;
         out_error <= hold_error_q || rx_error;
@@ -129,8 +132,12 @@ module gi_parse_align
     end
   end
 
-  assign first_load = (joined_valid && hold_first_q) || (tail_valid_q && hold_first_q)
-                    || (direct_valid_q && direct_first_q);
+  // Stamp loads, from registers only. The select stage reloads in every cycle between frames,
+  // so it holds the tag of the first beat once that arrives. The low stage reloads from the held
+  // select while a lane-4 first beat waits for its partner, and so holds the same value as if
+  // it had loaded with the output.
+  assign select_load = first_q;
+  assign low_load = ((joined_next || tail_valid_q) && hold_first_q) || (direct_valid_q && direct_first_q);
 
 `ifndef SYNTHESIS
   a_one_source :
@@ -138,10 +145,14 @@ module gi_parse_align
 
   a_start_lane :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   first_in |-> rx_beat.keep == '1 || rx_beat.keep[HalfKeepW-1:0] == '0 || rx_beat.last);
+                   rx_valid && first_q |-> rx_beat.keep == '1 || rx_beat.keep[HalfKeepW-1:0] == '0 || rx_beat.last);
 
   a_full_inside :
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !first_q && !rx_beat.last |-> rx_beat.keep == '1);
+
+  // The select stage has stopped reloading whenever the low stage loads
+  a_select_held :
+  assert property (@(posedge clk) disable iff (!rst_n) low_load |-> joined_next || $past(rx_valid && first_q));
 
   a_out_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_beat.last |-> out_beat.keep == '1);
