@@ -118,11 +118,13 @@ module gi_egress_check
     return (shortest == '0) ? {1'b1, LengthW'(0)} : (LengthW + 1)'(shortest);
   endfunction
 
-  // Header walk over every beat taken
+  // Header walk over every beat taken. The take comes late from the fabric valid, so the walk
+  // registers it before it selects the state.
   gi_hdr_info_t walk;
 
   gi_hdr_walk #(
-    .beat_t(beat_t)
+    .beat_t  (beat_t),
+    .LateTake(1'b1)
   ) u_walk (
     .clk  (clk),
     .rst_n(rst_n),
@@ -216,7 +218,34 @@ module gi_egress_check
 
   // Frame records. The walk result describes the frame of frame_tag one cycle after the beat,
   // and holds until the next first beat is taken.
+  //
+  // The record of a first beat is registered beside the array in every cycle, and the take only
+  // marks it valid. In the cycle after the take it stands for the entry of frame_tag, which the
+  // launch has moved to the new tag, and it is written there with that cycle's updates. Every
+  // read sees the records as if the take had written them, while the take drives no enable of
+  // the array.
   frame_t frames[Tags];
+  frame_t opened_frame;
+  logic opened;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opened <= 1'b0;
+    end else begin
+      opened <= take && take_first;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    opened_frame <= '{
+        check: first_check,
+        correct: first_correct,
+        follow_up: first_follow_up,
+        residence: first_residence,
+        udp: first_udp,
+        default: '0
+    };
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,6 +253,9 @@ module gi_egress_check
     end else begin
       for (int tag = 0; tag < Tags; tag++) begin
         if (frame_tag == TagW'(tag)) begin
+          if (opened) begin
+            frames[tag] <= opened_frame;
+          end
           if (walk.done) begin
             frames[tag].walk_done   <= 1'b1;
             frames[tag].walk_ptp    <= walk.ptp;
@@ -244,16 +276,6 @@ module gi_egress_check
             frames[tag].underrun <= 1'b1;
           end
         end
-        if (take && take_first && (take_tag == TagW'(tag))) begin
-          frames[tag] <= '{
-              check: first_check,
-              correct: first_correct,
-              follow_up: first_follow_up,
-              residence: first_residence,
-              udp: first_udp,
-              default: '0
-          };
-        end
       end
     end
   end
@@ -264,7 +286,7 @@ module gi_egress_check
   logic   header_ok_now;
   logic   header_bad;
 
-  assign current = frames[frame_tag];
+  assign current = opened ? opened_frame : frames[frame_tag];
   assign header_ok_now = current.walk_done && current.walk_ptp && (current.walk_udp == current.udp) && current.head_ok
                        && current.length_ok && current.long_enough;
   assign header_bad    = (current.walk_done && (!current.walk_ptp || (current.walk_udp != current.udp)))
@@ -319,7 +341,7 @@ module gi_egress_check
 
   assign tail = line[LineStages];
   assign tail_valid = line_valid[LineStages];
-  assign tail_frame = frames[tail.tag];
+  assign tail_frame = (opened && (tail.tag == frame_tag)) ? opened_frame : frames[tail.tag];
   assign tail_index = tail.first ? '0 : (tail_index_q == '1) ? tail_index_q : tail_index_q + 1'b1;
   assign check_in = tail.first ? CheckPending : check_q;
   assign ptp_beat = BeatIndexW'(tail_frame.ptp_offset[OffsetW-1:LaneW]);
@@ -461,6 +483,10 @@ module gi_egress_check
 
   a_tag_free :
   assert property (@(posedge clk) disable iff (!rst_n) take && take_first |-> !tag_in_line(take_tag));
+
+  // The record of a first beat stands for the tag the launch moves to with the take
+  a_opened_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) take && take_first |=> opened && (frame_tag == $past(take_tag)));
 
   // When the PTP header beat of a checked frame reaches the tail, its length flag is final:
   // the frame is long enough, or its end was written along with the flag, or the source left

@@ -8,7 +8,8 @@
 module gi_hdr_walk
   import gi_pkg::*;
 #(
-  parameter type beat_t = gi_beat_t
+  parameter type beat_t   = gi_beat_t,
+  parameter bit  LateTake = 1'b0
 ) (
   input  logic         clk,
   input  logic         rst_n,
@@ -40,36 +41,44 @@ module gi_hdr_walk
   localparam logic [3:0] IpVersion4 = 4'd4;
   localparam logic [3:0] IpMinIhl = 4'd5;
 
-  // Frame position
-  logic first_q;
-  logic ended_q;
-  logic [IndexW-1:0] index_q;
-  logic [OffsetW-1:0] bytes_q;
-  logic [DataW-1:0] prev_q;
+  // Walk state
+  typedef struct packed {
+    // Frame position
+    logic first;
+    logic ended;
+    logic [IndexW-1:0] index;
+    logic [OffsetW-1:0] bytes;
+    logic [DataW-1:0] prev;
 
-  // Ethernet header
-  logic [1:0] tags_q;
-  logic eth_done_q;
-  logic l2_q;
-  logic ipv4_q;
+    // Ethernet header
+    logic [1:0] tags;
+    logic eth_done;
+    logic l2;
+    logic ipv4;
 
-  // IPv4 and UDP headers
-  logic ip_started_q;
-  logic version_ok_q;
-  logic fragment_q;
-  logic [7:0] protocol_q;
-  logic [1:0][15:0] sum_q;
-  logic sum_done_q;
-  logic [WordsPerBeat-1:0] word_mask_q;
-  logic [WordsPerBeat-1:0] prev_mask_q;
-  logic [OffsetW-1:0] udp_offset_q;
-  logic port_seen_q;
-  logic [15:0] port_q;
+    // IPv4 and UDP headers
+    logic ip_started;
+    logic version_ok;
+    logic fragment;
+    logic [7:0] protocol;
+    logic [1:0][15:0] checksum;
+    logic sum_done;
+    logic [WordsPerBeat-1:0] word_mask;
+    logic [WordsPerBeat-1:0] prev_mask;
+    logic [OffsetW-1:0] udp_offset;
+    logic port_seen;
+    logic [15:0] port;
 
-  // Reported offsets
-  logic [OffsetW-1:0] ptp_offset_q;
-  logic [OffsetW-1:0] udp_csum_offset_q;
+    // Reported offsets
+    logic [OffsetW-1:0] ptp_offset;
+    logic [OffsetW-1:0] udp_csum_offset;
+  } state_t;
 
+  localparam state_t StateReset = '{first: 1'b1, default: '0};
+
+  state_t state;
+  state_t advanced_q;
+  logic load;
   logic take;
   logic first_beat;
   logic [IndexW-1:0] index;
@@ -126,9 +135,9 @@ module gi_hdr_walk
   localparam int unsigned SumLevels = tree_levels();
 
   assign take = valid;
-  assign first_beat = first_q;
-  assign index = first_beat ? '0 : index_q;
-  assign payload_offset = MacHeaderBytes + {4'd0, tags_q, 2'b00};
+  assign first_beat = state.first;
+  assign index = first_beat ? '0 : state.index;
+  assign payload_offset = MacHeaderBytes + {4'd0, state.tags, 2'b00};
 
   always_comb begin
     beat_bytes = '0;
@@ -146,10 +155,10 @@ module gi_hdr_walk
 
   always_comb begin
     eth_step = 1'b0;
-    tags_next = tags_q;
-    eth_done_next = eth_done_q;
+    tags_next = state.tags;
+    eth_done_next = state.eth_done;
     ether_type = '0;
-    if (!first_beat && !eth_done_q) begin
+    if (!first_beat && !state.eth_done) begin
       if (index == IndexW'(1)) begin
         eth_step = 1'b1;
         if (is_tpid(word_of(beat.data, 2))) begin
@@ -158,7 +167,7 @@ module gi_hdr_walk
           eth_done_next = 1'b1;
           ether_type = word_of(beat.data, 2);
         end
-      end else if (index == IndexW'(2) && tags_q == 2'd1) begin
+      end else if (index == IndexW'(2) && state.tags == 2'd1) begin
         eth_step = 1'b1;
         eth_done_next = 1'b1;
         if (is_tpid(word_of(beat.data, 0))) begin
@@ -188,23 +197,25 @@ module gi_hdr_walk
   logic [OffsetW-1:0] udp_offset_next;
   logic [OffsetW-1:0] beat_offset;
 
-  assign ip_step = !first_beat && eth_done_q && ipv4_q;
+  assign ip_step = !first_beat && state.eth_done && state.ipv4;
   assign beat_offset = {index, 3'b000};
 
   always_comb begin
-    version_byte = window_byte(payload_offset, index, beat.data, prev_q);
+    version_byte = window_byte(payload_offset, index, beat.data, state.prev);
     flags_offset = payload_offset + IpFlagsByte;
     protocol_offset = payload_offset + IpProtocolByte;
-    port_offset = udp_offset_q + UdpDstPortByte;
+    port_offset = state.udp_offset + UdpDstPortByte;
     flags_seen = in_window(flags_offset[OffsetW-1:3], index);
     flags_word = {
-      window_byte(flags_offset, index, beat.data, prev_q), window_byte(flags_offset + 8'd1, index, beat.data, prev_q)
+      window_byte(flags_offset, index, beat.data, state.prev),
+      window_byte(flags_offset + 8'd1, index, beat.data, state.prev)
     };
     protocol_seen = in_window(protocol_offset[OffsetW-1:3], index);
-    protocol_byte = window_byte(protocol_offset, index, beat.data, prev_q);
+    protocol_byte = window_byte(protocol_offset, index, beat.data, state.prev);
     port_seen = in_window(port_offset[OffsetW-1:3], index);
     port_word = {
-      window_byte(port_offset, index, beat.data, prev_q), window_byte(port_offset + 8'd1, index, beat.data, prev_q)
+      window_byte(port_offset, index, beat.data, state.prev),
+      window_byte(port_offset + 8'd1, index, beat.data, state.prev)
     };
     ihl = version_byte[3:0];
     udp_offset_next = payload_offset + {2'b00, ihl, 2'b00};
@@ -225,12 +236,12 @@ module gi_hdr_walk
 
   always_comb begin
     index_after = (index == '1) ? index : index + 1'b1;
-    tags_after = first_beat ? '0 : (eth_step ? tags_next : tags_q);
-    ip_started_after = !first_beat && (ip_step || ip_started_q);
-    udp_offset_after = udp_offset_q;
+    tags_after = first_beat ? '0 : (eth_step ? tags_next : state.tags);
+    ip_started_after = !first_beat && (ip_step || state.ip_started);
+    udp_offset_after = state.udp_offset;
     if (first_beat) begin
       udp_offset_after = '0;
-    end else if (ip_step && !ip_started_q) begin
+    end else if (ip_step && !state.ip_started) begin
       udp_offset_after = udp_offset_next;
     end
     payload_after = MacHeaderBytes + {4'd0, tags_after, 2'b00};
@@ -248,11 +259,11 @@ module gi_hdr_walk
   logic [SumLevels:0][SumRows-1:0][15:0] sum_row;
 
   always_comb begin
-    sum_in[0] = ip_started_q ? sum_q[0] : '0;
-    sum_in[1] = ip_started_q ? sum_q[1] : '0;
+    sum_in[0] = state.ip_started ? state.checksum[0] : '0;
+    sum_in[1] = state.ip_started ? state.checksum[1] : '0;
     for (int word = 0; word < WordsPerBeat; word++) begin
-      sum_in[2+word] = word_mask_q[word] ? word_of(beat.data, word) : '0;
-      sum_in[2+WordsPerBeat+word] = prev_mask_q[word] ? word_of(prev_q, word) : '0;
+      sum_in[2+word] = state.word_mask[word] ? word_of(beat.data, word) : '0;
+      sum_in[2+WordsPerBeat+word] = state.prev_mask[word] ? word_of(state.prev, word) : '0;
     end
   end
 
@@ -277,94 +288,98 @@ module gi_hdr_walk
     end
   end
 
-  // State
+  // State registers. By default the state loads with each beat taken. With LateTake the state
+  // after the beat on the input loads in every cycle, and valid chooses between it and the state
+  // before one cycle later. The state and the info are then the same in every cycle, but valid
+  // drives a single flop instead of the enables and next-state logic of the whole walk.
+  if (LateTake) begin : g_late_take
+    logic   taken_q;
+    state_t held_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        taken_q <= 1'b0;
+        held_q  <= StateReset;
+      end else begin
+        taken_q <= take;
+        held_q  <= state;
+      end
+    end
+
+    assign load  = 1'b1;
+    assign state = taken_q ? advanced_q : held_q;
+  end else begin : g_take
+    assign load  = take;
+    assign state = advanced_q;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      first_q <= 1'b1;
-      ended_q <= 1'b0;
-      index_q <= '0;
-      bytes_q <= '0;
-      prev_q <= '0;
-      tags_q <= '0;
-      eth_done_q <= 1'b0;
-      l2_q <= 1'b0;
-      ipv4_q <= 1'b0;
-      ip_started_q <= 1'b0;
-      version_ok_q <= 1'b0;
-      fragment_q <= 1'b0;
-      protocol_q <= '0;
-      sum_q <= '0;
-      sum_done_q <= 1'b0;
-      word_mask_q <= '0;
-      prev_mask_q <= '0;
-      udp_offset_q <= '0;
-      port_seen_q <= 1'b0;
-      port_q <= '0;
-      ptp_offset_q <= '0;
-      udp_csum_offset_q <= '0;
-    end else if (take) begin
-      first_q <= beat.last;
-      ended_q <= beat.last;
-      index_q <= index_after;
-      prev_q <= beat.data;
-      word_mask_q <= word_mask_next;
-      prev_mask_q <= prev_mask_next;
+      advanced_q <= StateReset;
+    end else if (load) begin
+      advanced_q <= state;
+      advanced_q.first <= beat.last;
+      advanced_q.ended <= beat.last;
+      advanced_q.index <= index_after;
+      advanced_q.prev <= beat.data;
+      advanced_q.word_mask <= word_mask_next;
+      advanced_q.prev_mask <= prev_mask_next;
       if (first_beat) begin
-        bytes_q <= beat_bytes;
-      end else if (bytes_q > 8'(255 - KeepW)) begin
-        bytes_q <= 8'd255;
+        advanced_q.bytes <= beat_bytes;
+      end else if (state.bytes > 8'(255 - KeepW)) begin
+        advanced_q.bytes <= 8'd255;
       end else begin
-        bytes_q <= bytes_q + beat_bytes;
+        advanced_q.bytes <= state.bytes + beat_bytes;
       end
 
       if (first_beat) begin
-        tags_q <= '0;
-        eth_done_q <= 1'b0;
-        l2_q <= 1'b0;
-        ipv4_q <= 1'b0;
-        ip_started_q <= 1'b0;
-        version_ok_q <= 1'b0;
-        fragment_q <= 1'b0;
-        protocol_q <= '0;
-        sum_q <= '0;
-        sum_done_q <= 1'b0;
-        udp_offset_q <= '0;
-        port_seen_q <= 1'b0;
-        port_q <= '0;
-        ptp_offset_q <= '0;
-        udp_csum_offset_q <= '0;
+        advanced_q.tags <= '0;
+        advanced_q.eth_done <= 1'b0;
+        advanced_q.l2 <= 1'b0;
+        advanced_q.ipv4 <= 1'b0;
+        advanced_q.ip_started <= 1'b0;
+        advanced_q.version_ok <= 1'b0;
+        advanced_q.fragment <= 1'b0;
+        advanced_q.protocol <= '0;
+        advanced_q.checksum <= '0;
+        advanced_q.sum_done <= 1'b0;
+        advanced_q.udp_offset <= '0;
+        advanced_q.port_seen <= 1'b0;
+        advanced_q.port <= '0;
+        advanced_q.ptp_offset <= '0;
+        advanced_q.udp_csum_offset <= '0;
       end else begin
         if (eth_step) begin
-          tags_q <= tags_next;
-          eth_done_q <= eth_done_next;
-          l2_q <= eth_done_next && (ether_type == EtherTypePtp);
-          ipv4_q <= eth_done_next && (ether_type == EtherTypeIpv4);
+          advanced_q.tags <= tags_next;
+          advanced_q.eth_done <= eth_done_next;
+          advanced_q.l2 <= eth_done_next && (ether_type == EtherTypePtp);
+          advanced_q.ipv4 <= eth_done_next && (ether_type == EtherTypeIpv4);
           if (eth_done_next && ether_type == EtherTypePtp) begin
-            ptp_offset_q <= payload_offset_next;
+            advanced_q.ptp_offset <= payload_offset_next;
           end
         end
 
         if (ip_step) begin
-          ip_started_q <= 1'b1;
-          sum_q <= sum_row[SumLevels][1:0];
-          if (!ip_started_q) begin
-            version_ok_q <= (version_byte[7:4] == IpVersion4) && (ihl >= IpMinIhl);
-            udp_offset_q <= udp_offset_next;
-            udp_csum_offset_q <= udp_offset_next + UdpChecksumByte;
-            ptp_offset_q <= udp_offset_next + UdpHeaderBytes;
+          advanced_q.ip_started <= 1'b1;
+          advanced_q.checksum   <= sum_row[SumLevels][1:0];
+          if (!state.ip_started) begin
+            advanced_q.version_ok <= (version_byte[7:4] == IpVersion4) && (ihl >= IpMinIhl);
+            advanced_q.udp_offset <= udp_offset_next;
+            advanced_q.udp_csum_offset <= udp_offset_next + UdpChecksumByte;
+            advanced_q.ptp_offset <= udp_offset_next + UdpHeaderBytes;
           end
-          if (ip_started_q && udp_offset_q <= beat_offset + 8'd8) begin
-            sum_done_q <= 1'b1;
+          if (state.ip_started && state.udp_offset <= beat_offset + 8'd8) begin
+            advanced_q.sum_done <= 1'b1;
           end
           if (flags_seen) begin
-            fragment_q <= (flags_word & FragmentMask) != '0;
+            advanced_q.fragment <= (flags_word & FragmentMask) != '0;
           end
           if (protocol_seen) begin
-            protocol_q <= protocol_byte;
+            advanced_q.protocol <= protocol_byte;
           end
-          if (ip_started_q && port_seen) begin
-            port_seen_q <= 1'b1;
-            port_q <= port_word;
+          if (state.ip_started && port_seen) begin
+            advanced_q.port_seen <= 1'b1;
+            advanced_q.port <= port_word;
           end
         end
       end
@@ -377,13 +392,15 @@ module gi_hdr_walk
   logic verdict_ptp;
   logic verdict_udp;
   logic verdict_ip_error;
+  logic [1:0][15:0] rows;
   logic sum_ok;
   logic present;
   logic settled;
 
   // A correct header sums to 0 modulo 0xFFFF, so its two rows add up to 0, 0xFFFF or 0x1FFFE.
   // A header of zeros would pass too, but it fails the version check first.
-  assign sum_ok = ((sum_q[0] ^ sum_q[1]) == '1) || ((sum_q[0] == sum_q[1]) && ((sum_q[0] == '0) || (sum_q[0] == '1)));
+  assign rows   = state.checksum;
+  assign sum_ok = ((rows[0] ^ rows[1]) == '1) || ((rows[0] == rows[1]) && ((rows[0] == '0) || (rows[0] == '1)));
 
   always_comb begin
     reached = 1'b0;
@@ -391,33 +408,33 @@ module gi_hdr_walk
     verdict_ptp = 1'b0;
     verdict_udp = 1'b0;
     verdict_ip_error = 1'b0;
-    if (eth_done_q && !ipv4_q) begin
+    if (state.eth_done && !state.ipv4) begin
       reached = 1'b1;
-      verdict_ptp = l2_q;
-    end else if (eth_done_q && ip_started_q) begin
-      if (!version_ok_q) begin
+      verdict_ptp = state.l2;
+    end else if (state.eth_done && state.ip_started) begin
+      if (!state.version_ok) begin
         reached = 1'b1;
         need_end = payload_offset + IpMinHeaderBytes;
         verdict_ip_error = 1'b1;
-      end else if (sum_done_q) begin
-        need_end = udp_offset_q;
-        if (!sum_ok || fragment_q) begin
+      end else if (state.sum_done) begin
+        need_end = state.udp_offset;
+        if (!sum_ok || state.fragment) begin
           reached = 1'b1;
           verdict_ip_error = 1'b1;
-        end else if (protocol_q != ProtocolUdp) begin
+        end else if (state.protocol != ProtocolUdp) begin
           reached = 1'b1;
-        end else if (port_seen_q) begin
+        end else if (state.port_seen) begin
           reached = 1'b1;
-          need_end = udp_offset_q + UdpHeaderBytes;
-          verdict_udp = (port_q == PortEvent) || (port_q == PortGeneral);
+          need_end = state.udp_offset + UdpHeaderBytes;
+          verdict_udp = (state.port == PortEvent) || (state.port == PortGeneral);
           verdict_ptp = verdict_udp;
         end
       end
     end
   end
 
-  assign present = reached && (bytes_q >= need_end + FcsBytes);
-  assign settled = ended_q || present;
+  assign present = reached && (state.bytes >= need_end + FcsBytes);
+  assign settled = state.ended || present;
 
   // The offsets and tags hold from the moment they are known, and the verdicts are final once
   // done rises. done can rise before the last beat, but only once the bytes the walk used are
@@ -425,19 +442,19 @@ module gi_hdr_walk
   always_comb begin
     info = '0;
     info.done = settled;
-    info.truncated = ended_q && !present;
+    info.truncated = state.ended && !present;
     info.ptp = settled && present && verdict_ptp;
     info.udp = settled && present && verdict_udp;
-    info.event_port = settled && present && verdict_udp && (port_q == PortEvent);
+    info.event_port = settled && present && verdict_udp && (state.port == PortEvent);
     info.ip_error = settled && present && verdict_ip_error;
-    info.vlan_tags = tags_q;
-    info.ptp_offset = ptp_offset_q;
-    info.udp_csum_offset = udp_csum_offset_q;
+    info.vlan_tags = state.tags;
+    info.ptp_offset = state.ptp_offset;
+    info.udp_csum_offset = state.udp_csum_offset;
   end
 
 `ifndef SYNTHESIS
   a_done_at_end :
-  assert property (@(posedge clk) disable iff (!rst_n) ended_q |-> info.done);
+  assert property (@(posedge clk) disable iff (!rst_n) state.ended |-> info.done);
 
   a_done_holds :
   assert property (@(posedge clk) disable iff (!rst_n) info.done && !take |=> info.done);
