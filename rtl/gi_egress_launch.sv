@@ -152,6 +152,8 @@ module gi_egress_launch
   logic consume;
   logic hold_free;
   logic hold_release;
+  logic hold_leave;
+  logic pop_release;
   logic hold_load;
   logic store_direct;
   logic ahead_push;
@@ -166,7 +168,7 @@ module gi_egress_launch
   assign hold_free    = start || hold_release;
   assign store_direct = take && ahead_empty && hold_free;
   assign ahead_push   = push_open && ((fab_valid && fab_ready) || (gen_valid && gen_ready));
-  assign ahead_pop    = hold_free && !ahead_empty;
+  assign ahead_pop    = !ahead_empty && (start || pop_release);
   assign hold_load    = store_direct || ahead_pop;
 
   // Only a beat inside a frame is queued, and a fabric frame is open only once synced, so the
@@ -242,7 +244,13 @@ module gi_egress_launch
 
   // Every way out of the hold register but a start. The start is added last, because it waits
   // for the wire decision.
-  assign hold_release = !hold_valid || send_on || consume || (hold_first && leave_allowed && (!link_up || leave_drop));
+  assign hold_leave   = hold_first && leave_allowed && (!link_up || leave_drop);
+  assign hold_release = !hold_valid || send_on || consume || hold_leave;
+
+  // The same for the queue's pop, which needs a queued beat anyway, so it leaves out the look at
+  // the queue that send_on makes. The empty flag then reaches the wide output stage of the queue
+  // through two gates instead of through the whole release.
+  assign pop_release  = !hold_valid || (sending && hold_valid && grant_q) || consume || hold_leave;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
