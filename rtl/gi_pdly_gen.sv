@@ -129,29 +129,47 @@ module gi_pdly_gen
     end
   end
 
-  // Beat select, one beat ahead of the output register so the CRC starts from a flop
+  // Beat select. Up to two beats wait in a pair of slots ahead of the output register, each with
+  // its byte count, so the CRC starts from flops alone. The select runs on registers alone and
+  // never waits on gen_ready, because synthesis folds a handshake enable on these registers into
+  // the index decode of the wide beat mux, where it meets a long path of high fan-out.
+  localparam int unsigned Slots = 2;
+  localparam int unsigned CountW = $clog2(Slots + 1);
+
   logic [BeatIndexW-1:0] index_q;
   logic [BeatIndexW-1:0] last_index;
   logic [ByteCountW-1:0] tail_bytes;
   logic [DataW-1:0] select_data;
-  logic [DataW-1:0] data_q;
-  logic data_last_q;
+  logic select_open_q;
+  logic select;
+  logic select_last;
+  logic [Slots-1:0][DataW-1:0] slot_data_q;
+  logic [Slots-1:0] slot_last_q;
+  logic [Slots-1:0][ByteCountW-1:0] slot_bytes_q;
+  logic write_slot_q;
+  logic read_slot_q;
+  logic [CountW-1:0] count_q;
+  logic [DataW-1:0] data;
+  logic data_last;
+  logic [ByteCountW-1:0] load_bytes;
 
   assign last_index  = frame.udp ? BeatIndexW'(UdpBeats - 1) : BeatIndexW'(L2Beats - 1);
   assign tail_bytes  = frame.udp ? ByteCountW'(UdpTail) : ByteCountW'(L2Tail);
   assign select_data = frame.udp ? udp_bytes[KeepW*index_q+:KeepW] : l2_bytes[KeepW*index_q+:KeepW];
+  assign select      = select_open_q && (count_q != CountW'(Slots));
+  assign select_last = (index_q == last_index);
+  assign data        = slot_data_q[read_slot_q];
+  assign data_last   = slot_last_q[read_slot_q];
+  assign load_bytes  = slot_bytes_q[read_slot_q];
 
   // CRC and FCS
-  logic [ByteCountW-1:0] load_bytes;
   logic [CrcW-1:0] crc_q;
   logic [CrcW-1:0] crc_next;
   beat_t load_beat;
 
-  assign load_bytes = data_last_q ? tail_bytes : ByteCountW'(KeepW);
-
   gi_crc32_step u_crc (
     .crc_in (crc_q),
-    .data   (data_q),
+    .data   (data),
     .bytes  (load_bytes),
     .crc_out(crc_next)
   );
@@ -160,18 +178,18 @@ module gi_pdly_gen
   localparam int unsigned FcsLane = KeepW - FrameFcsBytes;
 
   always_comb begin
-    load_beat.data = data_q;
+    load_beat.data = data;
     load_beat.keep = '1;
-    load_beat.last = data_last_q;
-    if (data_last_q && tail_bytes == ByteCountW'(FcsLane)) begin
+    load_beat.last = data_last;
+    if (data_last && load_bytes == ByteCountW'(FcsLane)) begin
       load_beat.data[DataW-1:8*FcsLane] = ~crc_next;
-    end else if (data_last_q) begin
+    end else if (data_last) begin
       load_beat.data = DataW'(~crc_next);
       load_beat.keep = KeepW'((1 << FrameFcsBytes) - 1);
     end
   end
 
-  // Frame control. The first two cycles after start fill the select stage and then the output.
+  // Frame control. The first two cycles after start select the first beat and then load the output.
   typedef enum logic [1:0] {
     FillNone,
     FillOutput,
@@ -182,7 +200,6 @@ module gi_pdly_gen
   logic  taken;
   logic  last_taken;
   logic  advance;
-  logic  select;
   logic  first_taken_q;
   logic  reported_q;
   logic  sent_q;
@@ -192,7 +209,6 @@ module gi_pdly_gen
   assign taken = gen_valid && gen_ready;
   assign last_taken = taken && gen_beat.last;
   assign advance = (fill_q == FillOutput) || (taken && !gen_beat.last);
-  assign select = (fill_q == FillSelect) || advance;
   assign sent = sent_q || last_taken;
   assign reported = reported_q || report_valid;
   assign done = busy && (fill_q == FillNone) && sent && reported;
@@ -203,8 +219,6 @@ module gi_pdly_gen
       fill_q        <= FillNone;
       gen_valid     <= 1'b0;
       gen_beat      <= '0;
-      index_q       <= '0;
-      data_last_q   <= 1'b0;
       crc_q         <= CrcInit;
       first_taken_q <= 1'b0;
       sent_q        <= 1'b0;
@@ -214,7 +228,6 @@ module gi_pdly_gen
         busy          <= 1'b1;
         fill_q        <= FillSelect;
         crc_q         <= CrcInit;
-        index_q       <= '0;
         first_taken_q <= 1'b0;
         sent_q        <= 1'b0;
         reported_q    <= 1'b0;
@@ -232,11 +245,6 @@ module gi_pdly_gen
         reported_q    <= reported;
       end
 
-      if (select) begin
-        data_last_q <= (index_q == last_index);
-        index_q     <= (index_q == last_index) ? index_q : index_q + 1'b1;
-      end
-
       if (advance) begin
         gen_valid <= 1'b1;
         gen_beat  <= load_beat;
@@ -247,9 +255,40 @@ module gi_pdly_gen
     end
   end
 
+  // Slot pointers and count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      select_open_q <= 1'b0;
+      index_q       <= '0;
+      slot_last_q   <= '0;
+      slot_bytes_q  <= '0;
+      write_slot_q  <= 1'b0;
+      read_slot_q   <= 1'b0;
+      count_q       <= '0;
+    end else if (start && !busy) begin
+      select_open_q <= 1'b1;
+      index_q       <= '0;
+      write_slot_q  <= 1'b0;
+      read_slot_q   <= 1'b0;
+      count_q       <= '0;
+    end else begin
+      if (select) begin
+        slot_last_q[write_slot_q]  <= select_last;
+        slot_bytes_q[write_slot_q] <= select_last ? tail_bytes : ByteCountW'(KeepW);
+        select_open_q              <= !select_last;
+        index_q                    <= select_last ? index_q : index_q + 1'b1;
+        write_slot_q               <= !write_slot_q;
+      end
+      if (advance) begin
+        read_slot_q <= !read_slot_q;
+      end
+      count_q <= count_q + CountW'(select) - CountW'(advance);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (select) begin
-      data_q <= select_data;
+      slot_data_q[write_slot_q] <= select_data;
     end
   end
 
@@ -296,6 +335,12 @@ module gi_pdly_gen
 
   a_crc_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) fill_q == FillOutput |-> crc_q == CrcInit);
+
+  a_slot_filled :
+  assert property (@(posedge clk) disable iff (!rst_n) advance |-> count_q != '0);
+
+  a_slot_room :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= CountW'(Slots));
 
   a_index_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> index_q <= last_index);
