@@ -72,11 +72,11 @@ module gi_egress_launch
   localparam int unsigned FcsBytes = 4;
   localparam int unsigned FcsLaneW = $clog2(FcsBytes);
   localparam int unsigned StampHalfW = FrtW / 2;
-  localparam int unsigned StampCarryW = 2;
-  localparam int unsigned StampLowW = StampHalfW + StampCarryW;
   localparam int unsigned StampCarries = 3;
-  localparam int unsigned BaseLowW = StampHalfW / 2;
-  localparam int unsigned BaseHighW = StampLowW - BaseLowW;
+  localparam int unsigned OffsetLow = SubnsShift;
+  localparam int unsigned OffsetW = SubnsW + 2;
+  localparam int unsigned MiddleLow = SubnsShift + SubnsW;
+  localparam int unsigned MiddleW = StampHalfW - MiddleLow;
   localparam logic [WireTimeW-1:0] CycleTime = WireCycleTime;
   localparam logic signed [WireTimeW-1:0] WireFloor = -(2 ** (WireTimeW - 2));
   localparam int unsigned WireLowW = 20;
@@ -377,45 +377,54 @@ module gi_egress_launch
 
   assign wire_free = wire_below || (wire_within && wire_reach);
 
-  // Egress stamp of the slot granted in the cycle before. Lead time and port latency are added as
-  // the grant is registered, and then the offset, each in two halves with the upper half formed
-  // for every carry the lower half can give.
-  logic [BaseLowW:0] base_low;
-  logic [1:0][BaseHighW-1:0] base_high;
-  logic [StampLowW-1:0] stamp_base;
-  logic [StampHalfW-1:0] lead_high;
-  logic [StampLowW-1:0] stamp_low;
-  logic [StampCarries-1:0][StampHalfW-1:0] stamp_high;
-  logic [StampHalfW-1:0] stamp_upper;
+  // Egress stamp, formed in the grant cycle and registered for the start in the next cycle. The
+  // slot offset is a late input, so it is added only into its own ten bits, and the carry out of
+  // them picks among the upper sums, which are formed beside it for every carry it can give.
+  logic [OffsetLow:0] bottom_sum;
+  logic [OffsetW-1:0] offset_sum;
+  logic [StampCarries-1:0][MiddleW+1:0] middle_sum;
+  logic [StampCarries-1:0][StampHalfW-1:0] upper_sum;
+  logic [StampCarries-1:0][FrtW-MiddleLow-1:0] above_sum;
+  logic [FrtW-MiddleLow-1:0] above;
+  logic [FrtW-1:0] stamp_q;
 
-  assign base_low = (BaseLowW + 1)'(frt_lead[BaseLowW-1:0]) + (BaseLowW + 1)'(tx_latency[BaseLowW-1:0]);
+  assign bottom_sum = (OffsetLow + 1)'(frt_lead[OffsetLow-1:0]) + (OffsetLow + 1)'(tx_latency[OffsetLow-1:0]);
+  assign offset_sum = OffsetW'(frt_lead[MiddleLow-1:OffsetLow]) + OffsetW'(tx_latency[MiddleLow-1:OffsetLow])
+                    + OffsetW'(mac_slot_subns) + OffsetW'(bottom_sum[OffsetLow]);
 
-  for (genvar carry = 0; carry < 2; carry++) begin : g_base_high
-    assign base_high[carry] = BaseHighW'(frt_lead[StampHalfW-1:BaseLowW]) + BaseHighW'(tx_latency[CalW-1:BaseLowW])
-                             + BaseHighW'(carry);
+  for (genvar carry = 0; carry < StampCarries; carry++) begin : g_stamp_carry
+    assign middle_sum[carry] = (MiddleW + 2)'(frt_lead[StampHalfW-1:MiddleLow]) + (MiddleW + 2)'(tx_latency[StampHalfW-1:MiddleLow])
+                             + (MiddleW + 2)'(carry);
+    assign upper_sum[carry] = frt_lead[FrtW-1:StampHalfW] + StampHalfW'(carry);
   end
 
-  always_ff @(posedge clk) begin
-    stamp_base <= {base_high[base_low[BaseLowW]], base_low[BaseLowW-1:0]};
-    lead_high  <= frt_lead[FrtW-1:StampHalfW];
+  // The offset and the middle both carry at most 2
+  function automatic logic [StampHalfW-1:0] pick_upper(input logic [1:0] carry,
+                                                       input logic [StampCarries-1:0][StampHalfW-1:0] sums);
+    case (carry)
+      2'd0: pick_upper = sums[0];
+      2'd1: pick_upper = sums[1];
+      default: pick_upper = sums[2];
+    endcase
+  endfunction
+
+  for (genvar carry = 0; carry < StampCarries; carry++) begin : g_stamp_above
+    assign above_sum[carry] = {pick_upper(middle_sum[carry][MiddleW+:2], upper_sum), middle_sum[carry][MiddleW-1:0]};
   end
 
-  assign stamp_low = stamp_base + StampLowW'(slot_time);
-
-  for (genvar carry = 0; carry < StampCarries; carry++) begin : g_stamp_high
-    assign stamp_high[carry] = lead_high + StampHalfW'(carry);
-  end
-
-  // Three addends below 2^32 carry at most 2
   always_comb begin
-    case (stamp_low[StampHalfW+:StampCarryW])
-      2'd0: stamp_upper = stamp_high[0];
-      2'd1: stamp_upper = stamp_high[1];
-      default: stamp_upper = stamp_high[2];
+    case (offset_sum[SubnsW+:2])
+      2'd0: above = above_sum[0];
+      2'd1: above = above_sum[1];
+      default: above = above_sum[2];
     endcase
   end
 
-  assign egress_stamp = {stamp_upper, stamp_low[StampHalfW-1:0]};
+  always_ff @(posedge clk) begin
+    stamp_q <= {above, offset_sum[SubnsW-1:0], bottom_sum[OffsetLow-1:0]};
+  end
+
+  assign egress_stamp = stamp_q;
 
   // Underrun. A frame with gaps counts once, at its start or at its first gap after it, so a
   // frame that does not leave never counts.
