@@ -149,45 +149,49 @@ module gi_pdly_gen
   logic write_slot_q;
   logic read_slot_q;
   logic [CountW-1:0] count_q;
-  logic [DataW-1:0] data;
-  logic data_last;
-  logic [ByteCountW-1:0] load_bytes;
 
   assign last_index  = frame.udp ? BeatIndexW'(UdpBeats - 1) : BeatIndexW'(L2Beats - 1);
   assign tail_bytes  = frame.udp ? ByteCountW'(UdpTail) : ByteCountW'(L2Tail);
   assign select_data = frame.udp ? udp_bytes[KeepW*index_q+:KeepW] : l2_bytes[KeepW*index_q+:KeepW];
   assign select      = select_open_q && (count_q != CountW'(Slots));
   assign select_last = (index_q == last_index);
-  assign data        = slot_data_q[read_slot_q];
-  assign data_last   = slot_last_q[read_slot_q];
-  assign load_bytes  = slot_bytes_q[read_slot_q];
 
-  // CRC and FCS
+  // CRC and FCS. Each slot has its own CRC step and FCS insertion, and read_slot_q only picks
+  // one of the two finished beats in front of gen_beat and crc_q. We keep the slot choice out of
+  // the CRC because synthesis otherwise folds read_slot_q into the FCS lanes through weak gates
+  // of high fan-out at the head of the longest path.
+  localparam int unsigned FcsLane = KeepW - FrameFcsBytes;
+
   logic [CrcW-1:0] crc_q;
+  logic [Slots-1:0][CrcW-1:0] slot_crc;
+  beat_t slot_beat[Slots];
   logic [CrcW-1:0] crc_next;
   beat_t load_beat;
 
-  gi_crc32_step u_crc (
-    .crc_in (crc_q),
-    .data   (data),
-    .bytes  (load_bytes),
-    .crc_out(crc_next)
-  );
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+    gi_crc32_step u_crc (
+      .crc_in (crc_q),
+      .data   (slot_data_q[slot]),
+      .bytes  (slot_bytes_q[slot]),
+      .crc_out(slot_crc[slot])
+    );
 
-  // Both frame lengths leave the FCS at lane 0 or lane 4 of the last beat, never across two beats
-  localparam int unsigned FcsLane = KeepW - FrameFcsBytes;
-
-  always_comb begin
-    load_beat.data = data;
-    load_beat.keep = '1;
-    load_beat.last = data_last;
-    if (data_last && load_bytes == ByteCountW'(FcsLane)) begin
-      load_beat.data[DataW-1:8*FcsLane] = ~crc_next;
-    end else if (data_last) begin
-      load_beat.data = DataW'(~crc_next);
-      load_beat.keep = KeepW'((1 << FrameFcsBytes) - 1);
+    // Both frame lengths leave the FCS at lane 0 or lane 4 of the last beat, never across two beats
+    always_comb begin
+      slot_beat[slot].data = slot_data_q[slot];
+      slot_beat[slot].keep = '1;
+      slot_beat[slot].last = slot_last_q[slot];
+      if (slot_last_q[slot] && slot_bytes_q[slot] == ByteCountW'(FcsLane)) begin
+        slot_beat[slot].data[DataW-1:8*FcsLane] = ~slot_crc[slot];
+      end else if (slot_last_q[slot]) begin
+        slot_beat[slot].data = DataW'(~slot_crc[slot]);
+        slot_beat[slot].keep = KeepW'((1 << FrameFcsBytes) - 1);
+      end
     end
   end
+
+  assign crc_next  = slot_crc[read_slot_q];
+  assign load_beat = slot_beat[read_slot_q];
 
   // Frame control. The first two cycles after start select the first beat and then load the output.
   typedef enum logic [1:0] {
