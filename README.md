@@ -129,10 +129,9 @@ each step are listed in [tools/README.rst](tools/README.rst).
 | cover points (`make coverage`) | 284 of 286 bins hit on both simulators, the 2 others (low saturation) unreachable and listed with their reason | every bin hit |
 
 `make ci` prints the wall-clock and the CPU time of every step, and `make test` those of every run and Verilator
-build. The last `.ci/run`, on a clean clone with an empty HOME on 8 cores,
-passed in 26 min 20 s (of which `make ci` took 1,577 s): 314 test cases passed, 0 failed and none known, coverage at
-target, every proof passed, the 36 mutant rows and the 8 probes judged. All steps start together and share one pool
-of 8 job slots:
+build. The last `.ci/run`, on a clean clone with an empty HOME on 8 cores, passed in 26 min 20 s (of which `make ci`
+took 1,577 s): 314 test cases passed, 0 failed and none known, coverage at target, every proof passed, the 36 mutant
+rows and the 8 probes judged. All steps start together and share one pool of 8 job slots:
 
 | Step | Wall-clock time | CPU time |
 |---|---|---|
@@ -145,13 +144,15 @@ of 8 job slots:
 | probes (8 rows, each one case of `top/test_link`) | 131 s | 169 s |
 
 The Verilator models at -O1 took 1,149 CPU seconds (two engines 463 s, top level 291 s, underrun 264 s, rtc 76 s,
-tracker 55 s). An earlier run of 314 cases on an idle machine took 11 min 49 s with 4,296 CPU seconds for the test
-step, so the load of the machine moves the time of a run by more than a factor of two. Only the top level of each
-Verilator model is public, because the testbenches touch no signal below it: with every signal public, a run of `top/test_meet` took 96 CPU seconds
-against 32. The top-level model built at -Os, Verilator's default, took 908 CPU seconds and ran `top/test_pair` no
-faster than the one at -O1, while one at -O0 built in 259 s and ran it three times slower (both measured with every
-signal public). Test and mutant runs stop at 1,800 CPU seconds, and at two hours of wall-clock time only against a
-hang.
+tracker 55 s). The test runs took 6,871 CPU seconds on the simulator and 2,312 under Verilator; the longest were
+`top/test_pdelay` (357 s on the simulator), `top/test_rate_ratio` (331 s) and `top/test_stress_peers` (321 s). An
+earlier run of 314 cases on an idle machine took 11 min 49 s with 4,296 CPU seconds for the test step, so the load of
+the machine moves the time of a run by more than a factor of two. Only the top level of each Verilator model is
+public, because the testbenches touch no signal below it: with every signal public, a run of `top/test_meet` took 96
+CPU seconds against 32. The top-level model built at -Os, Verilator's default, took 908 CPU seconds and ran
+`top/test_pair` no faster than the one at -O1, while one at -O0 built in 259 s and ran it three times slower (both
+measured with every signal public). Test and mutant runs stop at 1,800 CPU seconds, and at two hours of wall-clock
+time only against a hang.
 
 ## Release
 
@@ -183,10 +184,10 @@ Release 1.0. Every feature listed above is built and tested, timing is met in bo
 - Each unit was laid out once, with one placement seed. The smallest margins (setup at the slow corner in `gi_trk`,
   +43.7 ps, and hold at the fast corner in `gi_pdly`, +0.6 ps) have not been checked over other seeds. `gi_trk`,
   `gi_phc`, `gi_servo` and `gi_regs` were not laid out again, because their logic did not change.
-- `.ci/run` took 12,238 CPU seconds over its steps in the last run and 26 minutes on 8 cores,
-  against 12 minutes for an earlier run on idle cores, and a machine with fewer free cores takes longer in proportion,
-  so a run can pass the half hour the requirement aims at. The largest part is the runs on the simulator, whose Python
-  testbench steps every cycle in coroutines, the fabric sources and sinks among them.
+- `.ci/run` took 12,238 CPU seconds over its steps in the last run and 26 minutes on 8 cores, against 12 minutes for
+  an earlier run on idle cores, and a machine with fewer free cores takes longer in proportion, so a run can pass the
+  half hour the requirement aims at. The largest part is the runs on the simulator (6,871 CPU seconds in the last
+  run), whose Python testbench steps every cycle in coroutines, the fabric sources and sinks among them.
 - The underrun suite keeps a Verilator model of its own, built with `GI_ALLOW_UNDERRUN`, which costs 5.5 CPU-minutes.
   A plusarg with `$assertoff` on the underrun assertions cannot replace the define, because Verilator 5.052 ignores
   the scope of `$assertoff` and switches off every assertion.
